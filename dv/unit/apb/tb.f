@@ -1,0 +1,4 @@
+rtl/gdp_pkg.sv
+rtl/gdp_apb_regs.sv
+dv/unit/apb/tb_apb_model_pkg.sv
+dv/unit/apb/tb_apb.sv
