@@ -1,0 +1,616 @@
+// Length and checksum updater
+
+module gdp_field_updater
+  import gdp_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_advance,
+    input  logic        [      PHV_W-1:0] i_phv,
+    input  logic        [      PHV_W-1:0] i_phv_p2,
+    input  meta_t                         i_meta,
+    input  prog_t                         i_prog,
+    input  logic        [  NUM_SLOTS-1:0] i_emitted_p2,
+    input  logic signed [           11:0] i_growth_ip4a,
+    input  logic signed [           11:0] i_growth_ip4b,
+    input  logic signed [           11:0] i_growth_udp,
+    output patch_t      [NUM_PATCHES-1:0] o_patch,
+    output logic                          o_udp_zero,
+    output logic                          o_len_wrap
+);
+
+  localparam int unsigned WORD_W = 16;
+  localparam int unsigned END_W = WORD_ADDR_W + 1;
+  localparam int unsigned LEN_SUM_W = WORD_W + 2;
+  localparam int unsigned NUM_IP4 = 2;
+  localparam int unsigned TREE_ROWS = 4;
+
+  // Field positions in words from the slot base
+  localparam logic [WORD_ADDR_W-1:0] IP4_LEN_WORD = 7'd1;
+  localparam logic [WORD_ADDR_W-1:0] IP4_CSUM_WORD = 7'd5;
+  localparam logic [WORD_ADDR_W-1:0] UDP_LEN_WORD = 7'd2;
+  localparam logic [WORD_ADDR_W-1:0] UDP_CSUM_WORD = 7'd3;
+  localparam logic [WORD_ADDR_W-1:0] PH4_FIRST_WORD = 7'd6;
+  localparam logic [WORD_ADDR_W-1:0] PH4_WORDS = 7'd4;
+  localparam logic [WORD_ADDR_W-1:0] PH6_FIRST_WORD = 7'd4;
+  localparam logic [WORD_ADDR_W-1:0] PH6_WORDS = 7'd16;
+  localparam logic [WORD_W-1:0] UDP_PROTOCOL = 16'd17;
+
+  typedef logic [PHV_WORDS-1:0] word_mask_t;
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Decode a word address, giving no bit past the PHV
+  function automatic word_mask_t word_onehot(input logic [END_W-1:0] word);
+    return word_mask_t'(1) << word;
+  endfunction
+
+  // Mark every word at or above an address
+  function automatic word_mask_t words_from(input logic [END_W-1:0] first);
+    word_mask_t mask;
+    for (int unsigned w = 0; w < PHV_WORDS; w++) begin
+      mask[w] = (END_W'(w) >= first);
+    end
+    return mask;
+  endfunction
+
+  // Turn start and end marks into ranges with a log-depth prefix XOR
+  function automatic word_mask_t prefix_xor(input word_mask_t toggle);
+    word_mask_t scan;
+    scan = toggle;
+    for (int unsigned span = 1; span < PHV_WORDS; span = span * 2) begin
+      scan = scan ^ (scan << span);
+    end
+    return scan;
+  endfunction
+
+  // Find the word bounds of an even slot
+  function automatic logic [END_W-1:0] slot_start(input logic [WORD_ADDR_W-1:0] base_word);
+    return {1'b0, base_word};
+  endfunction
+
+  function automatic logic [END_W-1:0] slot_end(input logic [WORD_ADDR_W-1:0] base_word,
+                                                input logic [4:0] half_len_m1);
+    return slot_start(base_word) + END_W'(half_len_m1) + END_W'(1);
+  endfunction
+
+  function automatic word_t rotate_left(input word_t word);
+    return {word[WORD_W-2:0], word[WORD_W-1]};
+  endfunction
+
+  // Program fields
+  policy_t                                        policy;
+  slot_t       [  NUM_SLOTS-1:0]                  slots;
+  logic        [    NUM_IP4-1:0][     SLOT_W-1:0] ip4_slot;
+  logic        [    NUM_IP4-1:0]                  ip4_len_bit;
+  logic        [    NUM_IP4-1:0]                  ip4_csum_bit;
+
+  // Stage 1
+  word_t       [  PHV_WORDS-1:0]                  word_p1;
+  logic        [  NUM_SLOTS-1:0]                  live_p1;
+  logic        [  NUM_SLOTS-1:0]                  region_slot_p1;
+  word_mask_t                                     start_mark_p1;
+  word_mask_t                                     end_mark_p1;
+  word_mask_t                                     region_skip_p1;
+  word_mask_t                                     region_mask_p1;
+  word_mask_t                                     ph_mask_p1;
+  word_mask_t  [    NUM_IP4-1:0]                  ip4_mask_p1;
+  logic        [    NUM_IP4-1:0][      END_W-1:0] ip4_start_p1;
+  logic        [    NUM_IP4-1:0][      END_W-1:0] ip4_end_p1;
+  logic        [    NUM_IP4-1:0]                  ip4_above_udp_p1;
+  word_t       [    NUM_IP4-1:0]                  ip4_len_old_p1;
+  logic        [      END_W-1:0]                  udp_start_p1;
+  logic        [      END_W-1:0]                  ph_first_p1;
+  logic        [      END_W-1:0]                  ph_last_p1;
+  word_t                                          udp_len_old_p1;
+  word_t                                          csum_base_p1;
+
+  // Stage 2
+  word_t       [  PHV_WORDS-1:0]                  word_p2;
+  word_mask_t  [    NUM_IP4-1:0]                  ip4_mask_p2_r;
+  word_mask_t                                     ph_mask_p2_r;
+  word_mask_t                                     region_mask_p2_r;
+  logic        [    NUM_IP4-1:0][     SLOT_W-1:0] ip4_slot_p2_r;
+  logic        [    NUM_IP4-1:0]                  ip4_len_bit_p2_r;
+  logic        [    NUM_IP4-1:0]                  ip4_csum_bit_p2_r;
+  logic        [    NUM_IP4-1:0]                  ip4_above_udp_p2_r;
+  logic        [    NUM_IP4-1:0][WORD_ADDR_W-1:0] ip4_word_p2_r;
+  word_t       [    NUM_IP4-1:0]                  ip4_len_old_p2_r;
+  logic        [     SLOT_W-1:0]                  udp_slot_p2_r;
+  logic        [     SLOT_W-1:0]                  ph_slot_p2_r;
+  logic                                           udp_len_bit_p2_r;
+  logic                                           udp_csum_bit_p2_r;
+  logic        [WORD_ADDR_W-1:0]                  udp_word_p2_r;
+  word_t                                          udp_len_old_p2_r;
+  logic                                           ph_ipv6_p2_r;
+  logic                                           tunnel_p2_r;
+  word_t                                          csum_base_p2_r;
+  logic                                           c_zero_p2_r;
+  word_t       [  PHV_WORDS-1:0]                  udp_word_weighted_p2;
+  word_mask_t                                     udp_word_mask_p2;
+  word_t       [    NUM_IP4-1:0][  TREE_ROWS-1:0] ip4_rows_p2;
+  word_t       [  TREE_ROWS-1:0]                  udp_rows_p2;
+  logic        [    NUM_IP4-1:0]                  ip4_len_apply_p2;
+  logic        [    NUM_IP4-1:0]                  ip4_csum_apply_p2;
+  logic        [    NUM_IP4-1:0]                  ip4_in_region_p2;
+  logic                                           udp_len_apply_p2;
+  logic                                           udp_csum_apply_p2;
+
+  // Stage 3
+  word_t       [    NUM_IP4-1:0][  TREE_ROWS-1:0] ip4_rows_p3_r;
+  word_t       [  TREE_ROWS-1:0]                  udp_rows_p3_r;
+  logic        [    NUM_IP4-1:0]                  ip4_len_apply_p3_r;
+  logic        [    NUM_IP4-1:0]                  ip4_csum_apply_p3_r;
+  logic        [    NUM_IP4-1:0]                  ip4_in_region_p3_r;
+  logic        [    NUM_IP4-1:0][WORD_ADDR_W-1:0] ip4_word_p3_r;
+  word_t       [    NUM_IP4-1:0]                  ip4_len_old_p3_r;
+  logic                                           udp_len_apply_p3_r;
+  logic                                           udp_csum_apply_p3_r;
+  logic        [WORD_ADDR_W-1:0]                  udp_word_p3_r;
+  word_t                                          udp_len_old_p3_r;
+  logic                                           ph_ipv6_p3_r;
+  logic                                           tunnel_p3_r;
+  word_t                                          csum_base_p3_r;
+  logic                                           c_zero_p3_r;
+  word_t       [    NUM_IP4-1:0][            1:0] ip4_pair_p3;
+  word_t       [            1:0]                  udp_pair_p3;
+  word_t       [    NUM_IP4-1:0]                  ip4_sum_p3;
+  word_t                                          udp_sum_p3;
+
+  // Stage 4
+  word_t       [    NUM_IP4-1:0]                  ip4_sum_p4_r;
+  word_t                                          udp_sum_p4_r;
+  logic        [    NUM_IP4-1:0]                  ip4_len_apply_p4_r;
+  logic        [    NUM_IP4-1:0]                  ip4_csum_apply_p4_r;
+  logic        [    NUM_IP4-1:0]                  ip4_in_region_p4_r;
+  logic        [    NUM_IP4-1:0][WORD_ADDR_W-1:0] ip4_word_p4_r;
+  word_t       [    NUM_IP4-1:0]                  ip4_len_old_p4_r;
+  logic                                           udp_len_apply_p4_r;
+  logic                                           udp_csum_apply_p4_r;
+  logic        [WORD_ADDR_W-1:0]                  udp_word_p4_r;
+  word_t                                          udp_len_old_p4_r;
+  logic                                           ph_ipv6_p4_r;
+  logic                                           tunnel_p4_r;
+  word_t                                          csum_base_p4_r;
+  logic                                           c_zero_p4_r;
+  logic signed [    NUM_IP4-1:0][  LEN_SUM_W-1:0] ip4_len_sum_p4;
+  logic signed [  LEN_SUM_W-1:0]                  udp_len_sum_p4;
+  word_t       [    NUM_IP4-1:0]                  ip4_len_emit_p4;
+  word_t                                          udp_len_emit_p4;
+  logic        [    NUM_IP4-1:0]                  ip4_len_only_p4;
+  logic                                           len_wrap_p4;
+  word_t       [            6:0]                  partial_word_p4;
+  logic        [            6:0]                  partial_mask_p4;
+  word_t       [            1:0]                  partial_pair_p4;
+  word_t                                          partial_p4;
+
+  // Stage 5
+  word_t       [    NUM_IP4-1:0]                  ip4_sum_p5_r;
+  word_t       [    NUM_IP4-1:0]                  ip4_len_emit_p5_r;
+  logic        [    NUM_IP4-1:0]                  ip4_len_apply_p5_r;
+  logic        [    NUM_IP4-1:0]                  ip4_csum_apply_p5_r;
+  logic        [    NUM_IP4-1:0]                  ip4_len_only_p5_r;
+  logic        [    NUM_IP4-1:0][WORD_ADDR_W-1:0] ip4_word_p5_r;
+  word_t                                          udp_len_emit_p5_r;
+  logic                                           udp_len_apply_p5_r;
+  logic                                           udp_csum_apply_p5_r;
+  logic        [WORD_ADDR_W-1:0]                  udp_word_p5_r;
+  logic                                           ph_ipv6_p5_r;
+  logic                                           tunnel_p5_r;
+  logic                                           c_zero_p5_r;
+  word_t                                          partial_p5_r;
+  logic                                           len_wrap_p5_r;
+  word_t       [    NUM_IP4-1:0]                  ip4_csum_p5;
+  word_t       [            3:0]                  final_word_p5;
+  logic        [            3:0]                  final_mask_p5;
+  word_t       [            1:0]                  final_pair_p5;
+  word_t                                          udp_csum_computed_p5;
+  word_t                                          udp_csum_p5;
+  logic                                           udp_zero_p5;
+  patch_t      [NUM_PATCHES-1:0]                  patch_p5;
+
+  // Stage 6
+  patch_t      [NUM_PATCHES-1:0]                  patch_p6_r;
+  logic                                           udp_zero_p6_r;
+  logic                                           len_wrap_p6_r;
+
+  // Fields the updater never needs
+  logic                                           unused_fields;
+
+  assign policy          = i_prog.policy;
+  assign slots           = i_prog.slots;
+
+  assign ip4_slot[0]     = policy.ip4a_slot;
+  assign ip4_slot[1]     = policy.ip4b_slot;
+  assign ip4_len_bit[0]  = policy.ip4a_len;
+  assign ip4_len_bit[1]  = policy.ip4b_len;
+  assign ip4_csum_bit[0] = policy.ip4a_csum;
+  assign ip4_csum_bit[1] = policy.ip4b_csum;
+
+  // Read the PHV as big-endian words. Stage 2 uses the top's own stage 2 copy.
+  always_comb begin
+    for (int unsigned w = 0; w < PHV_WORDS; w++) begin
+      word_p1[w] = {i_phv[16*w+:8], i_phv[16*w+8+:8]};
+      word_p2[w] = {i_phv_p2[16*w+:8], i_phv_p2[16*w+8+:8]};
+    end
+  end
+
+  // Find the slots covered by the UDP checksum
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      live_p1[s] = (i_meta.bitmap[slots[s].index] | slots[s].push) & ~slots[s].pop;
+      region_slot_p1[s] = live_p1[s] & (SLOT_W'(s) >= policy.udp_slot);
+    end
+  end
+
+  // Mark where covered slots start and end
+  always_comb begin
+    start_mark_p1 = '0;
+    end_mark_p1   = '0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (region_slot_p1[s]) begin
+        start_mark_p1 = start_mark_p1 | word_onehot(slot_start(slots[s].base[PHV_ADDR_W-1:1]));
+        end_mark_p1 = end_mark_p1 |
+            word_onehot(slot_end(slots[s].base[PHV_ADDR_W-1:1], slots[s].len_m1[5:1]));
+      end
+    end
+  end
+
+  // Locate the IPv4 headers and their old lengths
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_IP4; k++) begin
+      ip4_start_p1[k] = slot_start(slots[ip4_slot[k]].base[PHV_ADDR_W-1:1]);
+      ip4_end_p1[k] =
+          slot_end(slots[ip4_slot[k]].base[PHV_ADDR_W-1:1], slots[ip4_slot[k]].len_m1[5:1]);
+      ip4_above_udp_p1[k] = (ip4_slot[k] >= policy.udp_slot);
+      ip4_len_old_p1[k] = word_p1[ip4_start_p1[k][WORD_ADDR_W-1:0]+IP4_LEN_WORD];
+      ip4_mask_p1[k] = words_from(ip4_start_p1[k]) & ~words_from(ip4_end_p1[k]) & ~word_onehot(
+          ip4_start_p1[k] + END_W'(IP4_LEN_WORD)) & ~word_onehot(
+          ip4_start_p1[k] + END_W'(IP4_CSUM_WORD));
+    end
+  end
+
+  assign udp_start_p1   = slot_start(slots[policy.udp_slot].base[PHV_ADDR_W-1:1]);
+  assign udp_len_old_p1 = word_p1[udp_start_p1[WORD_ADDR_W-1:0]+UDP_LEN_WORD];
+
+  // Build the pseudo-header address range
+  always_comb begin
+    if (policy.ph_ipv6) begin
+      ph_first_p1 = slot_start(slots[policy.ph_slot].base[PHV_ADDR_W-1:1]) + END_W'(PH6_FIRST_WORD);
+      ph_last_p1 = ph_first_p1 + END_W'(PH6_WORDS);
+    end else begin
+      ph_first_p1 = slot_start(slots[policy.ph_slot].base[PHV_ADDR_W-1:1]) + END_W'(PH4_FIRST_WORD);
+      ph_last_p1 = ph_first_p1 + END_W'(PH4_WORDS);
+    end
+    ph_mask_p1 = words_from(ph_first_p1) & ~words_from(ph_last_p1);
+  end
+
+  // Drop the words this unit rewrites, which are added back later with their new values
+  always_comb begin
+    region_skip_p1 = word_onehot(udp_start_p1 + END_W'(UDP_LEN_WORD)) |
+        word_onehot(udp_start_p1 + END_W'(UDP_CSUM_WORD));
+    for (int unsigned k = 0; k < NUM_IP4; k++) begin
+      if (ip4_above_udp_p1[k] && ip4_len_bit[k]) begin
+        region_skip_p1 = region_skip_p1 | word_onehot(ip4_start_p1[k] + END_W'(IP4_LEN_WORD));
+      end
+      if (ip4_above_udp_p1[k] && ip4_csum_bit[k]) begin
+        region_skip_p1 = region_skip_p1 | word_onehot(ip4_start_p1[k] + END_W'(IP4_CSUM_WORD));
+      end
+    end
+    region_mask_p1 = prefix_xor(start_mark_p1 ^ end_mark_p1) & ~region_skip_p1;
+  end
+
+  // Fold the received checksum and covered sum
+  assign csum_base_p1 = ones_add(~i_meta.l4_csum, ~i_meta.l4_sum);
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      ip4_mask_p2_r      <= ip4_mask_p1;
+      ph_mask_p2_r       <= ph_mask_p1;
+      region_mask_p2_r   <= region_mask_p1;
+      ip4_slot_p2_r      <= ip4_slot;
+      ip4_len_bit_p2_r   <= ip4_len_bit;
+      ip4_csum_bit_p2_r  <= ip4_csum_bit;
+      ip4_above_udp_p2_r <= ip4_above_udp_p1;
+      ip4_len_old_p2_r   <= ip4_len_old_p1;
+      udp_slot_p2_r      <= policy.udp_slot;
+      ph_slot_p2_r       <= policy.ph_slot;
+      udp_len_bit_p2_r   <= policy.udp_len;
+      udp_csum_bit_p2_r  <= policy.udp_csum;
+      udp_word_p2_r      <= udp_start_p1[WORD_ADDR_W-1:0];
+      udp_len_old_p2_r   <= udp_len_old_p1;
+      ph_ipv6_p2_r       <= policy.ph_ipv6;
+      tunnel_p2_r        <= policy.tunnel;
+      csum_base_p2_r     <= csum_base_p1;
+      c_zero_p2_r        <= (i_meta.l4_csum == '0);
+      for (int unsigned k = 0; k < NUM_IP4; k++) begin
+        ip4_word_p2_r[k] <= ip4_start_p1[k][WORD_ADDR_W-1:0];
+      end
+    end
+  end
+
+  // Decide which updates apply
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_IP4; k++) begin
+      ip4_len_apply_p2[k]  = i_emitted_p2[ip4_slot_p2_r[k]] & ip4_len_bit_p2_r[k];
+      ip4_csum_apply_p2[k] = i_emitted_p2[ip4_slot_p2_r[k]] & ip4_csum_bit_p2_r[k];
+      ip4_in_region_p2[k]  = i_emitted_p2[ip4_slot_p2_r[k]] & ip4_above_udp_p2_r[k];
+    end
+    udp_len_apply_p2 = i_emitted_p2[udp_slot_p2_r] & udp_len_bit_p2_r;
+    udp_csum_apply_p2 = i_emitted_p2[udp_slot_p2_r] & i_emitted_p2[ph_slot_p2_r]
+        & udp_csum_bit_p2_r;
+  end
+
+  // Count pseudo-header words that also sit in a covered slot twice
+  always_comb begin
+    for (int unsigned w = 0; w < PHV_WORDS; w++) begin
+      if (ph_mask_p2_r[w] && region_mask_p2_r[w]) begin
+        udp_word_weighted_p2[w] = rotate_left(word_p2[w]);
+      end else begin
+        udp_word_weighted_p2[w] = word_p2[w];
+      end
+    end
+    udp_word_mask_p2 = ph_mask_p2_r | region_mask_p2_r;
+  end
+
+  // Compress the three masked sums
+  for (genvar k = 0; k < NUM_IP4; k++) begin : g_ip4_sum
+    gdp_masked_sum #(
+        .NUM_IN (PHV_WORDS),
+        .NUM_OUT(TREE_ROWS),
+        .WORD_W (WORD_W)
+    ) u_ip4_sum (
+        .i_word(word_p2),
+        .i_mask(ip4_mask_p2_r[k]),
+        .o_row (ip4_rows_p2[k])
+    );
+  end
+
+  gdp_masked_sum #(
+      .NUM_IN (PHV_WORDS),
+      .NUM_OUT(TREE_ROWS),
+      .WORD_W (WORD_W)
+  ) u_udp_sum (
+      .i_word(udp_word_weighted_p2),
+      .i_mask(udp_word_mask_p2),
+      .o_row (udp_rows_p2)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      ip4_rows_p3_r       <= ip4_rows_p2;
+      udp_rows_p3_r       <= udp_rows_p2;
+      ip4_len_apply_p3_r  <= ip4_len_apply_p2;
+      ip4_csum_apply_p3_r <= ip4_csum_apply_p2;
+      ip4_in_region_p3_r  <= ip4_in_region_p2;
+      ip4_word_p3_r       <= ip4_word_p2_r;
+      ip4_len_old_p3_r    <= ip4_len_old_p2_r;
+      udp_len_apply_p3_r  <= udp_len_apply_p2;
+      udp_csum_apply_p3_r <= udp_csum_apply_p2;
+      udp_word_p3_r       <= udp_word_p2_r;
+      udp_len_old_p3_r    <= udp_len_old_p2_r;
+      ph_ipv6_p3_r        <= ph_ipv6_p2_r;
+      tunnel_p3_r         <= tunnel_p2_r;
+      csum_base_p3_r      <= csum_base_p2_r;
+      c_zero_p3_r         <= c_zero_p2_r;
+    end
+  end
+
+  // Finish the sums with an end-around carry add
+  for (genvar k = 0; k < NUM_IP4; k++) begin : g_ip4_pair
+    gdp_masked_sum #(
+        .NUM_IN (TREE_ROWS),
+        .NUM_OUT(2),
+        .WORD_W (WORD_W)
+    ) u_ip4_pair (
+        .i_word(ip4_rows_p3_r[k]),
+        .i_mask('1),
+        .o_row (ip4_pair_p3[k])
+    );
+
+    assign ip4_sum_p3[k] = ones_add(ip4_pair_p3[k][0], ip4_pair_p3[k][1]);
+  end
+
+  gdp_masked_sum #(
+      .NUM_IN (TREE_ROWS),
+      .NUM_OUT(2),
+      .WORD_W (WORD_W)
+  ) u_udp_pair (
+      .i_word(udp_rows_p3_r),
+      .i_mask('1),
+      .o_row (udp_pair_p3)
+  );
+
+  assign udp_sum_p3 = ones_add(udp_pair_p3[0], udp_pair_p3[1]);
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      ip4_sum_p4_r        <= ip4_sum_p3;
+      udp_sum_p4_r        <= udp_sum_p3;
+      ip4_len_apply_p4_r  <= ip4_len_apply_p3_r;
+      ip4_csum_apply_p4_r <= ip4_csum_apply_p3_r;
+      ip4_in_region_p4_r  <= ip4_in_region_p3_r;
+      ip4_word_p4_r       <= ip4_word_p3_r;
+      ip4_len_old_p4_r    <= ip4_len_old_p3_r;
+      udp_len_apply_p4_r  <= udp_len_apply_p3_r;
+      udp_csum_apply_p4_r <= udp_csum_apply_p3_r;
+      udp_word_p4_r       <= udp_word_p3_r;
+      udp_len_old_p4_r    <= udp_len_old_p3_r;
+      ph_ipv6_p4_r        <= ph_ipv6_p3_r;
+      tunnel_p4_r         <= tunnel_p3_r;
+      csum_base_p4_r      <= csum_base_p3_r;
+      c_zero_p4_r         <= c_zero_p3_r;
+    end
+  end
+
+  // Add the growth to the old lengths
+  assign ip4_len_sum_p4[0] = $signed({2'b00, ip4_len_old_p4_r[0]}) + LEN_SUM_W'(i_growth_ip4a);
+  assign ip4_len_sum_p4[1] = $signed({2'b00, ip4_len_old_p4_r[1]}) + LEN_SUM_W'(i_growth_ip4b);
+  assign udp_len_sum_p4 = $signed({2'b00, udp_len_old_p4_r}) + LEN_SUM_W'(i_growth_udp);
+
+  // Pick the emitted lengths and flag a wrap
+  always_comb begin
+    len_wrap_p4 = 1'b0;
+    for (int unsigned k = 0; k < NUM_IP4; k++) begin
+      if (ip4_len_apply_p4_r[k]) begin
+        ip4_len_emit_p4[k] = ip4_len_sum_p4[k][WORD_W-1:0];
+        len_wrap_p4 = len_wrap_p4 | (ip4_len_sum_p4[k][LEN_SUM_W-1:WORD_W] != '0);
+      end else begin
+        ip4_len_emit_p4[k] = ip4_len_old_p4_r[k];
+      end
+    end
+    if (udp_len_apply_p4_r) begin
+      udp_len_emit_p4 = udp_len_sum_p4[WORD_W-1:0];
+      len_wrap_p4 = len_wrap_p4 | (udp_len_sum_p4[LEN_SUM_W-1:WORD_W] != '0);
+    end else begin
+      udp_len_emit_p4 = udp_len_old_p4_r;
+    end
+  end
+
+  // Gather the UDP terms that do not wait for the growth
+  // A covered IPv4 header with both fields rewritten sums to zero, so its new length and
+  // checksum together add the complement of the rest of the header. With only CSUM set, the
+  // old length stays in the sum and the new checksum adds the complement of both.
+  always_comb begin
+    partial_word_p4[0]   = csum_base_p4_r;
+    partial_word_p4[1]   = udp_sum_p4_r;
+    partial_word_p4[2]   = UDP_PROTOCOL;
+    partial_mask_p4[2:0] = 3'b111;
+    for (int unsigned k = 0; k < NUM_IP4; k++) begin
+      partial_word_p4[3+2*k] = ~ip4_sum_p4_r[k];
+      partial_word_p4[4+2*k] = ~ip4_len_old_p4_r[k];
+      partial_mask_p4[3+2*k] = ip4_in_region_p4_r[k] & ip4_csum_apply_p4_r[k];
+      partial_mask_p4[4+2*k] = ip4_in_region_p4_r[k] & ip4_csum_apply_p4_r[k]
+          & ~ip4_len_apply_p4_r[k];
+      ip4_len_only_p4[k] = ip4_in_region_p4_r[k] & ip4_len_apply_p4_r[k] & ~ip4_csum_apply_p4_r[k];
+    end
+  end
+
+  gdp_masked_sum #(
+      .NUM_IN (7),
+      .NUM_OUT(2),
+      .WORD_W (WORD_W)
+  ) u_partial_sum (
+      .i_word(partial_word_p4),
+      .i_mask(partial_mask_p4),
+      .o_row (partial_pair_p4)
+  );
+
+  assign partial_p4 = ones_add(partial_pair_p4[0], partial_pair_p4[1]);
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      ip4_sum_p5_r        <= ip4_sum_p4_r;
+      ip4_len_emit_p5_r   <= ip4_len_emit_p4;
+      ip4_len_apply_p5_r  <= ip4_len_apply_p4_r;
+      ip4_csum_apply_p5_r <= ip4_csum_apply_p4_r;
+      ip4_len_only_p5_r   <= ip4_len_only_p4;
+      ip4_word_p5_r       <= ip4_word_p4_r;
+      udp_len_emit_p5_r   <= udp_len_emit_p4;
+      udp_len_apply_p5_r  <= udp_len_apply_p4_r;
+      udp_csum_apply_p5_r <= udp_csum_apply_p4_r;
+      udp_word_p5_r       <= udp_word_p4_r;
+      ph_ipv6_p5_r        <= ph_ipv6_p4_r;
+      tunnel_p5_r         <= tunnel_p4_r;
+      c_zero_p5_r         <= c_zero_p4_r;
+      partial_p5_r        <= partial_p4;
+      len_wrap_p5_r       <= len_wrap_p4;
+    end
+  end
+
+  // Compute the IPv4 header checksums
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_IP4; k++) begin
+      ip4_csum_p5[k] = ~ones_add(ip4_sum_p5_r[k], ip4_len_emit_p5_r[k]);
+    end
+  end
+
+  // Add the UDP length twice, once for the pseudo-header and once for the header
+  always_comb begin
+    final_word_p5[0] = partial_p5_r;
+    final_word_p5[1] = rotate_left(udp_len_emit_p5_r);
+    final_word_p5[2] = ip4_len_emit_p5_r[0];
+    final_word_p5[3] = ip4_len_emit_p5_r[1];
+    final_mask_p5 = {ip4_len_only_p5_r, 2'b11};
+  end
+
+  gdp_masked_sum #(
+      .NUM_IN (4),
+      .NUM_OUT(2),
+      .WORD_W (WORD_W)
+  ) u_final_sum (
+      .i_word(final_word_p5),
+      .i_mask(final_mask_p5),
+      .o_row (final_pair_p5)
+  );
+
+  assign udp_csum_computed_p5 = ~ones_add(final_pair_p5[0], final_pair_p5[1]);
+
+  // Apply the zero rules
+  always_comb begin
+    udp_zero_p5 = 1'b0;
+    if (c_zero_p5_r) begin
+      if (ph_ipv6_p5_r && !tunnel_p5_r) begin
+        udp_csum_p5 = 16'hFFFF;
+        udp_zero_p5 = udp_csum_apply_p5_r;
+      end else begin
+        udp_csum_p5 = 16'h0000;
+      end
+    end else if (udp_csum_computed_p5 == 16'h0000) begin
+      udp_csum_p5 = 16'hFFFF;
+    end else begin
+      udp_csum_p5 = udp_csum_computed_p5;
+    end
+  end
+
+  // Assemble the patches
+  always_comb begin
+    patch_p5[PATCH_IP4A_LEN].en = ip4_len_apply_p5_r[0];
+    patch_p5[PATCH_IP4A_LEN].word = ip4_word_p5_r[0] + IP4_LEN_WORD;
+    patch_p5[PATCH_IP4A_LEN].value = ip4_len_emit_p5_r[0];
+
+    patch_p5[PATCH_IP4A_CSUM].en = ip4_csum_apply_p5_r[0];
+    patch_p5[PATCH_IP4A_CSUM].word = ip4_word_p5_r[0] + IP4_CSUM_WORD;
+    patch_p5[PATCH_IP4A_CSUM].value = ip4_csum_p5[0];
+
+    patch_p5[PATCH_IP4B_LEN].en = ip4_len_apply_p5_r[1];
+    patch_p5[PATCH_IP4B_LEN].word = ip4_word_p5_r[1] + IP4_LEN_WORD;
+    patch_p5[PATCH_IP4B_LEN].value = ip4_len_emit_p5_r[1];
+
+    patch_p5[PATCH_IP4B_CSUM].en = ip4_csum_apply_p5_r[1];
+    patch_p5[PATCH_IP4B_CSUM].word = ip4_word_p5_r[1] + IP4_CSUM_WORD;
+    patch_p5[PATCH_IP4B_CSUM].value = ip4_csum_p5[1];
+
+    patch_p5[PATCH_UDP_LEN].en = udp_len_apply_p5_r;
+    patch_p5[PATCH_UDP_LEN].word = udp_word_p5_r + UDP_LEN_WORD;
+    patch_p5[PATCH_UDP_LEN].value = udp_len_emit_p5_r;
+
+    patch_p5[PATCH_UDP_CSUM].en = udp_csum_apply_p5_r;
+    patch_p5[PATCH_UDP_CSUM].word = udp_word_p5_r + UDP_CSUM_WORD;
+    patch_p5[PATCH_UDP_CSUM].value = udp_csum_p5;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      patch_p6_r    <= patch_p5;
+      udp_zero_p6_r <= udp_zero_p5;
+      len_wrap_p6_r <= len_wrap_p5_r;
+    end
+  end
+
+  assign o_patch    = patch_p6_r;
+  assign o_udp_zero = udp_zero_p6_r;
+  assign o_len_wrap = len_wrap_p6_r;
+
+  assign unused_fields = ^{i_meta.offset, i_meta.prog};
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Check the zero rules as the checksum is formed
+  always_comb begin
+    if (udp_csum_p5 == 16'h0000) begin
+      assert (c_zero_p5_r && !(ph_ipv6_p5_r && !tunnel_p5_r))
+      else $error("UDP checksum of zero formed without an allowed received zero");
+    end
+  end
+`endif
+
+endmodule
