@@ -1,0 +1,3 @@
+rtl/gdp_pkg.sv
+rtl/gdp_hdr_xbar.sv
+dv/unit/xbar/tb_xbar.sv
