@@ -460,7 +460,8 @@ unmapped address returns 0 with ``o_pslverr``. A write to an unmapped address
 or to a read-only register ends with ``o_pslverr`` and changes nothing. A read
 of a write-only register returns 0 without error. Writes honour ``i_pstrb``: a
 byte lane with its strobe clear is not written. A command register acts only
-when ``i_pstrb[0]`` is set.
+when ``i_pstrb[0]`` is set. A COMMIT or READBACK write with ``i_pstrb[0]`` clear
+completes in one access cycle with no effect and no error.
 
 .. list-table::
    :header-rows: 1
@@ -592,7 +593,8 @@ READBACK takes three access cycles, with ``o_pready`` high in the third. When
 the shadow entry's valid bit is clear, the third cycle has ``o_pslverr`` high
 and the staging buffer is unchanged. Otherwise the staging buffer holds the
 entry after the third cycle, with every STAGE_SLOT and STAGE_POLICY field as it
-was committed. READBACK holds ``o_phv_ready`` low in its second access cycle.
+was committed. The array keeps LEN - 1 in six bits, so the LEN of an unused
+slot reads back as ``((LEN - 1) mod 64) + 1``. READBACK holds ``o_phv_ready`` low in its second access cycle.
 
 A SWAP write completes in one access cycle and flips ACTIVE_BANK at its end.
 A PHV accepted in that same cycle uses the old bank, and a PHV accepted in any

@@ -21,7 +21,6 @@ package gdp_pkg;
   localparam int unsigned NUM_INSTANCES = 32;
   localparam int unsigned MAX_HDR_BYTES = 192;
   localparam int unsigned HDR_LEN_W = 8;
-  localparam int unsigned RAW_HDR_LEN_W = 12;
   localparam int unsigned MAX_HDR_BEATS = MAX_HDR_BYTES / BEAT_BYTES;
   localparam int unsigned HDR_BEAT_W = 2;
 
@@ -36,10 +35,6 @@ package gdp_pkg;
   localparam int unsigned MAX_LEN_W = 14;
   localparam int unsigned MAX_LEN_RESET = 9344;
   localparam int unsigned MAX_LEN_MIN = 64;
-  localparam int unsigned FRAME_CNT_W = 16;
-
-  // Fixed latency from the PHV handshake to the first output beat
-  localparam int unsigned LATENCY = 10;
 
   // Queue depths
   localparam int unsigned OFFSET_QUEUE_DEPTH = 16;
@@ -58,8 +53,6 @@ package gdp_pkg;
     logic [SLOT_W-1:0]     index;
   } slot_t;
 
-  localparam int unsigned SLOT_BITS = $bits(slot_t);
-
   // Checksum and length policy
   typedef struct packed {
     logic              tunnel;
@@ -75,8 +68,6 @@ package gdp_pkg;
     logic              ip4a_csum;
     logic [SLOT_W-1:0] ip4a_slot;
   } policy_t;
-
-  localparam int unsigned POLICY_BITS = $bits(policy_t);
 
   // Program word, slot 0 in the low bits
   typedef struct packed {

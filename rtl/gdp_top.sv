@@ -244,6 +244,7 @@ module gdp_top
     .i_clk          (i_clk),
     .i_advance      (advance),
     .i_phv          (phv_r[1]),
+    .i_phv_p2       (phv_r[2]),
     .i_meta         (meta_r[1]),
     .i_prog         (prog),
     .i_emitted_p2   (emitted_p2),
