@@ -1,0 +1,77 @@
+# Gerlach-DPRS build and test
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+BUILD_JOBS ?= 2
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+FLOW_HOME ?= /opt/orfs/flow
+
+RTL_F := rtl/gdp.f
+MACRO_STUB := syn/stubs/fakeregfile_32x46.v
+UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
+
+# Testbench builds run with assertions and random initial state
+TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique --build-jobs $(BUILD_JOBS)
+
+.PHONY: all lint elab test unit-bins top-bin synth mutants clean
+
+all: lint elab test
+
+# Lint every shipped build
+lint:
+	@echo "lint: verilator -Wall, simulation build"
+	$(VERILATOR) --lint-only -Wall --top-module gdp_top -f $(RTL_F)
+	@echo "lint: verilator -Wall, asap7 build"
+	$(VERILATOR) --lint-only -Wall -DGDP_ASAP7 --top-module gdp_top $(MACRO_STUB) -f $(RTL_F)
+	@echo "lint: slang, simulation build"
+	$(SLANG) --quiet -Werror --top gdp_top -f $(RTL_F)
+	@echo "lint: slang, asap7 build"
+	$(SLANG) --quiet -Werror --top gdp_top -DGDP_ASAP7 $(MACRO_STUB) -f $(RTL_F)
+	@echo "lint: passed"
+
+# Elaborate the whole design in Yosys
+elab:
+	@mkdir -p $(BUILD)
+	$(YOSYS) -q -l $(BUILD)/elab.log -s syn/elab.ys
+	@echo "elab: passed, no latch, loop, undriven or multiply driven net"
+
+# Build the unit and top-level testbenches
+unit-bins: $(addprefix unit-bin-,$(UNITS))
+
+unit-bin-%:
+	@mkdir -p $(BUILD)
+	@echo "build: unit $*"
+	@$(VERILATOR) $(TB_FLAGS) --top-module tb_$* -f dv/unit/$*/tb.f -Mdir $(BUILD)/unit/$* \
+	  -o Vtb_$* > $(BUILD)/unit-$*-build.log 2>&1 || { tail -n 40 $(BUILD)/unit-$*-build.log; exit 1; }
+
+top-bin:
+	@mkdir -p $(BUILD)
+	@echo "build: top-level testbench"
+	@$(VERILATOR) $(TB_FLAGS) --top-module tb_top -f dv/top/tb.f -Mdir $(BUILD)/top -o Vtb_top \
+	  > $(BUILD)/top-build.log 2>&1 || { tail -n 40 $(BUILD)/top-build.log; exit 1; }
+
+# Run every test
+test:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory -j 4 unit-bins top-bin
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+# Synthesize on asap7 with the stock flow
+synth:
+	@mkdir -p $(BUILD)/synth
+	TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
+	$(PYTHON) syn/report.py --work $(BUILD)/synth
+
+# Run the planted faults
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Gerlach-DPRS test runner."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$", re.M)
+SIM_ARGS = ["+verilator+rand+reset+2"]
+
+
+def read_list(path):
+    """Return (name, args, xfail) for each line of a test list."""
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            xfail = words[-1] == "xfail"
+            if xfail:
+                words = words[:-1]
+            tests.append((words[0], words[1:], xfail))
+    return tests
+
+
+def run(command, log, timeout):
+    """Run one command, append its output to the log, return (status, output)."""
+    try:
+        done = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                              timeout=timeout)
+        output = done.stdout + done.stderr
+        status = done.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace") if isinstance(
+            expired.stdout, bytes) else (expired.stdout or "")
+        output += "\nrunner: wall-clock time-out after %d s\n" % timeout
+        status = -1
+    with open(log, "a") as handle:
+        handle.write("$ " + " ".join(command) + "\n" + output + "\n")
+    return status, output
+
+
+def verdict(status, output):
+    """A step passes only with status 0 and a summary line with no failure."""
+    found = SUMMARY.findall(output)
+    if status != 0 or not found:
+        return False, found[-1] if found else None
+    passed, failed = (int(value) for value in found[-1])
+    return failed == 0 and passed > 0, found[-1]
+
+
+def run_case(job, build, timeout):
+    kind, name, args, seed = job
+    label = "%s/%s%s" % (kind, name, (" seed " + seed) if seed else "")
+    log = os.path.join(build, "logs", label.replace("/", "_").replace(" ", "_") + ".log")
+    if os.path.exists(log):
+        os.remove(log)
+    start = time.time()
+    steps = []
+
+    # Prepare a pcap case directory
+    cases = [arg for arg in args if arg.startswith("+CASES=@")]
+    sim_args = list(args)
+    if cases:
+        suite = cases[0][len("+CASES=@"):]
+        case_dir = os.path.join(build, "cases", "%s_%s" % (name, suite))
+        os.makedirs(case_dir, exist_ok=True)
+        steps.append([sys.executable, "dv/scripts/gdp_scapy.py", "gen", "--suite", suite,
+                      "--out", case_dir])
+        sim_args = [("+CASES=" + case_dir) if arg == cases[0] else arg for arg in args]
+
+    if kind == "unit":
+        binary = os.path.join(build, "unit", name, "Vtb_" + name)
+    else:
+        binary = os.path.join(build, "top", "Vtb_top")
+        sim_args = ["+TEST=" + name] + sim_args
+    seed_args = ["+verilator+seed+" + seed, "+SEED=" + seed] if seed else []
+    steps.append([binary] + SIM_ARGS + seed_args + sim_args)
+    if cases:
+        steps.append([sys.executable, "dv/scripts/gdp_scapy.py", "check", "--dir", case_dir])
+
+    ok = True
+    summary = None
+    for command in steps:
+        status, output = run(command, log, timeout)
+        ok, summary = verdict(status, output)
+        if status == -1:
+            summary = "wall-clock time-out"
+        if not ok:
+            break
+    return label, ok, summary, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--only", default="", help="run tests whose label contains this")
+    options = parser.parse_args()
+    build = os.path.abspath(options.build)
+    os.makedirs(os.path.join(build, "logs"), exist_ok=True)
+
+    # Collect the unit and top-level runs
+    jobs = []
+    xfails = set()
+    unit_dir = os.path.join(ROOT, "dv", "unit")
+    for unit in sorted(os.listdir(unit_dir)):
+        listing = os.path.join(unit_dir, unit, "tests.txt")
+        if os.path.exists(listing):
+            for name, args, xfail in read_list(listing):
+                seed = next((a.split("=", 1)[1] for a in args if a.startswith("+SEED=")), "1")
+                rest = [a for a in args if not a.startswith("+SEED=")]
+                jobs.append(("unit", unit, rest + ["+NAME=" + name], seed))
+                if xfail:
+                    xfails.add(jobs[-1])
+        elif os.path.exists(os.path.join(unit_dir, unit, "tb.f")):
+            jobs.append(("unit", unit, [], "1"))
+    for name, args, xfail in read_list(os.path.join(ROOT, "dv", "top", "tests.txt")):
+        seed = next((a.split("=", 1)[1] for a in args if a.startswith("+SEED=")), "1")
+        rest = [a for a in args if not a.startswith("+SEED=")]
+        jobs.append(("top", name, rest, seed))
+        if xfail:
+            xfails.add(jobs[-1])
+    if options.only:
+        jobs = [job for job in jobs if options.only in "%s/%s" % (job[0], job[1])]
+    if not jobs:
+        print("runner: no test found")
+        print("0 passed, 1 failed")
+        return 1
+
+    print("runner: %d runs on %d jobs" % (len(jobs), options.jobs), flush=True)
+    passed = failed = expected = unexpected = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = {pool.submit(run_case, job, build, options.timeout): job for job in jobs}
+        for future in concurrent.futures.as_completed(futures):
+            job = futures[future]
+            label, ok, summary, seconds, log = future.result()
+            if isinstance(summary, str):
+                figure = summary
+            else:
+                figure = ("%s passed, %s failed" % summary) if summary else "no summary line"
+            if job in xfails:
+                word = "XPASS" if ok else "XFAIL"
+                if ok:
+                    unexpected += 1
+                else:
+                    expected += 1
+            else:
+                word = "PASS" if ok else "FAIL"
+                if ok:
+                    passed += 1
+                else:
+                    failed += 1
+            print("%-5s %-44s %6.1f s  %s" % (word, label, seconds, figure), flush=True)
+            if word in ("FAIL", "XPASS"):
+                print("      log: %s" % os.path.relpath(log, ROOT), flush=True)
+
+    print("runner: %d known failures (doc/known_issues.rst), %d unexpected passes"
+          % (expected, unexpected))
+    failed += unexpected
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,17 @@
+# Gerlach-DPRS timing constraints (ps)
+
+current_design gdp_top
+
+set clk_period 3125
+set clk_port [get_ports i_clk]
+create_clock -name core_clock -period $clk_period $clk_port
+
+# Leave 40% of the cycle to the neighbours on every port
+set io_max [expr {$clk_period * 0.4}]
+set io_min 20
+
+set data_inputs [delete_from_list [all_inputs] $clk_port]
+set_input_delay -max $io_max -clock core_clock $data_inputs
+set_input_delay -min $io_min -clock core_clock $data_inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]
