@@ -117,15 +117,15 @@ def main():
             for name, args, xfail in read_list(listing):
                 seed = next((a.split("=", 1)[1] for a in args if a.startswith("+SEED=")), "1")
                 rest = [a for a in args if not a.startswith("+SEED=")]
-                jobs.append(("unit", unit, rest + ["+NAME=" + name], seed))
+                jobs.append(("unit", unit, tuple(rest + ["+NAME=" + name]), seed))
                 if xfail:
                     xfails.add(jobs[-1])
         elif os.path.exists(os.path.join(unit_dir, unit, "tb.f")):
-            jobs.append(("unit", unit, [], "1"))
+            jobs.append(("unit", unit, (), "1"))
     for name, args, xfail in read_list(os.path.join(ROOT, "dv", "top", "tests.txt")):
         seed = next((a.split("=", 1)[1] for a in args if a.startswith("+SEED=")), "1")
         rest = [a for a in args if not a.startswith("+SEED=")]
-        jobs.append(("top", name, rest, seed))
+        jobs.append(("top", name, tuple(rest), seed))
         if xfail:
             xfails.add(jobs[-1])
     if options.only:

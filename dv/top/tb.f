@@ -1,0 +1,5 @@
+-f rtl/gdp.f
+dv/top/gdp_tb_types_pkg.sv
+dv/top/gdp_ma_pkg.sv
+dv/top/gdp_tb_pkg.sv
+dv/top/tb_top.sv
