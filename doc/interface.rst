@@ -175,7 +175,8 @@ its high byte.
 Every PHV is paired with exactly one payload packet. Pairs are made in order:
 the n-th PHV accepted belongs to the n-th packet on the payload stream. The
 payload packet is the whole original packet, from its first byte, and the block
-uses its bytes from P on.
+uses its bytes from P on. The block takes no payload beat of a packet before
+it has accepted that packet's PHV.
 
 The metadata carries two checksum values that the parser computes over the
 original packet.
@@ -271,13 +272,17 @@ when all of them hold. Unused slots are exempt from every rule.
      - Named slots are distinct: IP4A and IP4B differ when both are named, and
        neither is the UDP slot when UDP is named
 
-One rule is yours to keep and is not checked: used slots at or above the UDP
-slot must not overlap one another in the PHV.
+Two rules are yours to keep and are not checked. Used slots at or above the
+UDP slot must not overlap one another in the PHV. The slots that the policy
+names must not overlap one another either, so that no word the block rewrites
+lies inside another named slot or inside the pseudo-header addresses.
 
 Field updates
 -------------
 
 Each update applies only when the slots it names are emitted in the packet.
+Updates are computed over every emitted slot, including bytes that the
+192-byte header cut leaves out.
 All positions below are PHV byte addresses, with b the BASE of the slot
 concerned, and every field is big-endian.
 
@@ -367,7 +372,8 @@ P onward of the original packet, so its length is ``min(H, 192) + L - P`` for
 an input packet of L bytes with L at least P. Beat k carries output bytes 64k
 to 64k + 63, lane j holding byte 64k + j. Every beat but the last is full. The
 last beat has ``o_m_tkeep`` set on lanes 0 to n - 1 for its n bytes, and lanes
-with ``o_m_tkeep`` low carry unspecified data. No two packets share a beat, so
+with ``o_m_tkeep`` low carry unspecified data, held stable with the rest of the
+beat while it waits. No two packets share a beat, so
 a packet of length N takes exactly ``ceil(N/64)`` beats.
 
 Errors
@@ -486,7 +492,8 @@ completes in one access cycle with no effect and no error.
      - STATUS
      - RO
      - 0x2
-     - [0] ACTIVE_BANK. [1] IDLE, no packet anywhere in the block
+     - [0] ACTIVE_BANK. [1] IDLE, no accepted PHV and no payload beat
+       anywhere in the block
    * - 0x00C
      - SWAP
      - WO

@@ -67,8 +67,8 @@ module gdp_top
   logic                                 offset_full;
   logic [HEAD_STAGE:1]                  stage_valid_r;
   logic [HEAD_STAGE:1]                  stage_valid_nxt;
-  logic [PHV_W-1:0]                     phv_r [HEAD_STAGE:1];
-  meta_t                                meta_r [HEAD_STAGE:1];
+  logic [HEAD_STAGE:1][PHV_W-1:0]       phv_r;
+  meta_t [HEAD_STAGE:1]                 meta_r;
   logic [HEAD_STAGE:1]                  prog_ok_r;
   meta_t                                phv_meta;
   prog_t                                prog;

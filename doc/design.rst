@@ -1,0 +1,138 @@
+Gerlach-DPRS design
+===================
+
+The block has two pipelines. The packet pipeline takes one PHV per cycle,
+reads its program, decodes the slots, computes the field updates and ends in a
+head register. The beat pipeline turns the packet at the head into header
+beats, joins them with the payload and frames the output stream. The
+specification of what you see at the ports is in ``interface.rst``. This page
+describes how the block is built.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Job
+   * - ``gdp_top``
+     - Ports, the PHV and metadata stage registers p1 to p7 with their valid
+       bits, the pipeline advance, the patch write into the PHV, wiring
+   * - ``gdp_apb_regs``
+     - APB4 register file, staging buffer, commit rule check, readback, bank
+       select and swap, valid bits, counters, error status
+   * - ``gdp_prog_table``
+     - Two banks of 16 programs in one 32-entry array, and the capture register
+       that holds a packet's program word while it waits in p1
+   * - ``gdp_rf_1r1w``
+     - RAM wrapper: a behavioural model in simulation, 16 ``fakeregfile_32x46``
+       tiles in the asap7 build
+   * - ``gdp_valid_decoder``
+     - Emitted, pushed and popped flags, prefix sums of the slot lengths, header
+       length, growth behind each policy slot, the slot map carried to the head
+   * - ``gdp_field_updater``
+     - New IPv4 and UDP lengths, two IPv4 header checksums, the UDP checksum by
+       RFC 1624 from the parser's residual, the UDP zero rules, patch words
+   * - ``gdp_hdr_xbar``
+     - Header beats: lane-to-slot resolution (X1) and the 224-to-1 byte gather
+       (X2), each with its own valid bit
+   * - ``gdp_payload_merger``
+     - Payload offset queue, removal of leading whole beats at the input, skid
+       buffer, rotation with one carry beat, join with the header beats, runt and
+       tkeep detection
+   * - ``gdp_out_framer``
+     - tkeep, tlast and tuser, truncation at MAX_LEN, zero-length drop, the
+       two-entry output buffer, counter events
+
+Pipeline
+--------
+
+A PHV accepted in cycle t moves through the stages below. The packet pipeline
+advances as a whole when the head is empty or is being taken, so its stage
+registers need no handshake of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - t
+     - PHV and metadata handshake. The program read is issued to
+       ``{active bank, program}`` and the valid bit is sampled
+   * - t+1
+     - Program word from the array (held in the capture register while the
+       packet waits). Emitted flags and lengths
+   * - t+2 to t+4
+     - Prefix sums, header length, growth. Masked ones-complement sums
+   * - t+5, t+6
+     - New lengths, IPv4 checksums, UDP checksum, zero rules. Patch words are
+       written into the PHV as the packet enters the head
+   * - t+7
+     - Head. Lane-to-slot resolution of header beat 0
+   * - t+8
+     - Byte gather of header beat 0
+   * - t+9
+     - Merger joins header beat 0 with the payload into the output buffer
+   * - t+10
+     - ``o_m_tvalid`` for the first beat
+
+Every packet sends at least one header beat through the crossbar, and its
+control (H, P and the causes known from the PHV) rides with those beats. A
+packet with H = 0 sends one beat with no header bytes. This keeps the latency
+independent of H and removes the control queue between head and merger, which
+could deadlock a packet whose header needs three beats.
+
+The PHV is needed twice: by the masked sums at the start and by the gather at
+the end. It therefore travels through the stage registers p1 to p7 and the
+crossbar's own copy, eight 1,792-bit registers with no reset.
+
+Flow control
+------------
+
+``o_phv_ready`` depends only on registers: CTRL.ENABLE, the head, the crossbar
+stages, the merger's offset queue and the READBACK hold. The crossbar's X1 and
+X2 stages advance when the next stage is free or being emptied, so the next
+packet's first header beat waits, already gathered, while the merger finishes
+the current packet. The payload port has a two-entry skid buffer with a
+registered ready. The merger advances when the output buffer has room and every
+input beat that the next output beat needs is present. The output buffer holds
+two beats, ``o_m_tvalid`` comes from a register, and ``i_m_tready`` reaches only
+that buffer.
+
+The payload input stage takes P from the offset queue at the start of each
+input packet and drops its ``floor(P/64)`` leading beats before the skid, so the
+merger always starts a packet at the beat that holds byte P. With H at least P,
+output beat k needs input beats up to k only, so the merger consumes at most
+one input beat per output beat and the output never idles.
+
+Changes from the original plan
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Change
+     - Reason
+   * - A slot with push and pop both set is unused, and counts neither as pushed
+       nor as popped
+     - Unused slots with pop set and a valid index counted as popped headers and
+       corrupted both lengths
+   * - The control rides with the header beats, and every packet sends at least
+       one beat
+     - The control queue was written after the last header beat, which
+       deadlocked headers of three beats, and an H = 0 packet skipped the
+       crossbar and left one cycle early
+   * - The covered sum m uses the pseudo-header of the packet's own L4 protocol,
+       and a TCP checksum of zero is sent as 0xFFFF
+     - An outer UDP checksum over an encapsulated TCP packet was wrong by the
+       difference between the protocol values
+   * - Commit rule R4 requires an even PH slot base and a length that holds the
+       addresses
+     - An odd base put each address byte into the wrong half of its word in the
+       aligned masked sum
+   * - Commit rule R5 requires the named slots to be distinct
+     - Two updates on one slot would write the same words
