@@ -36,7 +36,7 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(
-    r"valid|ready|take|fire|advance|state|count|last|first|full|empty|hold|en\b|_en|"
+    r"valid|ready|take|fire|advance|rst|state|count|last|first|full|empty|hold|en\b|_en|"
     r"push|pop|drop|trunc|start|done|busy|idle|pending|bank|wr_|rd_|rb_|err")
 
 
