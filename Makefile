@@ -44,13 +44,13 @@ elab:
 unit-bins: $(addprefix unit-bin-,$(UNITS))
 
 unit-bin-%:
-	@mkdir -p $(BUILD)
+	@mkdir -p $(BUILD)/unit/$*
 	@echo "build: unit $*"
 	@$(VERILATOR) $(TB_FLAGS) --top-module tb_$* -f dv/unit/$*/tb.f -Mdir $(BUILD)/unit/$* \
 	  -o Vtb_$* > $(BUILD)/unit-$*-build.log 2>&1 || { tail -n 40 $(BUILD)/unit-$*-build.log; exit 1; }
 
 top-bin:
-	@mkdir -p $(BUILD)
+	@mkdir -p $(BUILD)/top
 	@echo "build: top-level testbench"
 	@$(VERILATOR) $(TB_FLAGS) --top-module tb_top -f dv/top/tb.f -Mdir $(BUILD)/top -o Vtb_top \
 	  > $(BUILD)/top-build.log 2>&1 || { tail -n 40 $(BUILD)/top-build.log; exit 1; }
