@@ -71,8 +71,8 @@ package gdp_pkg;
 
   // Program word, slot 0 in the low bits
   typedef struct packed {
-    policy_t                    policy;
-    slot_t [NUM_SLOTS-1:0]      slots;
+    policy_t               policy;
+    slot_t [NUM_SLOTS-1:0] slots;
   } prog_t;
 
   localparam int unsigned PROG_BITS = $bits(prog_t);
@@ -82,11 +82,11 @@ package gdp_pkg;
 
   // PHV metadata
   typedef struct packed {
-    logic [15:0]                l4_sum;
-    logic [15:0]                l4_csum;
-    logic [7:0]                 offset;
-    logic [PROG_IDX_W-1:0]      prog;
-    logic [NUM_INSTANCES-1:0]   bitmap;
+    logic [15:0]              l4_sum;
+    logic [15:0]              l4_csum;
+    logic [7:0]               offset;
+    logic [PROG_IDX_W-1:0]    prog;
+    logic [NUM_INSTANCES-1:0] bitmap;
   } meta_t;
 
   // Error causes, one bit each in ERR_STATUS and on the control path
@@ -122,33 +122,33 @@ package gdp_pkg;
 
   // Per-packet control that rides with the first header beat
   typedef struct packed {
-    err_t                  err;
-    logic [7:0]            offset;
-    logic [HDR_LEN_W-1:0]  hdr_len;
+    err_t                 err;
+    logic [7:0]           offset;
+    logic [HDR_LEN_W-1:0] hdr_len;
   } pkt_ctrl_t;
 
   // Slot state presented to the crossbar at the head
   typedef struct packed {
-    logic [NUM_SLOTS-1:0]                  emitted;
-    logic [NUM_SLOTS-1:0][HDR_LEN_W-1:0]   offset;
-    logic [NUM_SLOTS-1:0][PHV_ADDR_W-1:0]  delta;
-    logic [HDR_LEN_W-1:0]                  hdr_len;
+    logic [NUM_SLOTS-1:0]                 emitted;
+    logic [NUM_SLOTS-1:0][HDR_LEN_W-1:0]  offset;
+    logic [NUM_SLOTS-1:0][PHV_ADDR_W-1:0] delta;
+    logic [HDR_LEN_W-1:0]                 hdr_len;
   } hdr_map_t;
 
   // Header beat from the crossbar to the merger
   typedef struct packed {
-    pkt_ctrl_t           ctrl;
-    logic                first;
-    logic                last;
-    logic [BEAT_W-1:0]   data;
+    pkt_ctrl_t         ctrl;
+    logic              first;
+    logic              last;
+    logic [BEAT_W-1:0] data;
   } hdr_beat_t;
 
   // Output beat from the merger to the framer
   typedef struct packed {
-    err_t                err;
-    logic                last;
-    logic [COUNT_W-1:0]  count;
-    logic [BEAT_W-1:0]   data;
+    err_t               err;
+    logic               last;
+    logic [COUNT_W-1:0] count;
+    logic [BEAT_W-1:0]  data;
   } out_beat_t;
 
   // Framer events for the counters and ERR_STATUS

@@ -3,107 +3,107 @@
 module gdp_top
   import gdp_pkg::*;
 (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // PHV and metadata
-  input  logic                  i_phv_valid,
-  output logic                  o_phv_ready,
-  input  logic [PHV_W-1:0]      i_phv_data,
-  input  logic [31:0]           i_phv_bitmap,
-  input  logic [PROG_IDX_W-1:0] i_phv_prog,
-  input  logic [7:0]            i_phv_offset,
-  input  logic [15:0]           i_phv_l4_csum,
-  input  logic [15:0]           i_phv_l4_sum,
+    // PHV and metadata
+    input  logic                  i_phv_valid,
+    output logic                  o_phv_ready,
+    input  logic [     PHV_W-1:0] i_phv_data,
+    input  logic [          31:0] i_phv_bitmap,
+    input  logic [PROG_IDX_W-1:0] i_phv_prog,
+    input  logic [           7:0] i_phv_offset,
+    input  logic [          15:0] i_phv_l4_csum,
+    input  logic [          15:0] i_phv_l4_sum,
 
-  // Payload stream
-  input  logic                  i_s_tvalid,
-  output logic                  o_s_tready,
-  input  logic [BEAT_W-1:0]     i_s_tdata,
-  input  logic [BEAT_BYTES-1:0] i_s_tkeep,
-  input  logic                  i_s_tlast,
-  input  logic                  i_s_tuser,
+    // Payload stream
+    input  logic                  i_s_tvalid,
+    output logic                  o_s_tready,
+    input  logic [    BEAT_W-1:0] i_s_tdata,
+    input  logic [BEAT_BYTES-1:0] i_s_tkeep,
+    input  logic                  i_s_tlast,
+    input  logic                  i_s_tuser,
 
-  // Output stream
-  output logic                  o_m_tvalid,
-  input  logic                  i_m_tready,
-  output logic [BEAT_W-1:0]     o_m_tdata,
-  output logic [BEAT_BYTES-1:0] o_m_tkeep,
-  output logic                  o_m_tlast,
-  output logic                  o_m_tuser,
+    // Output stream
+    output logic                  o_m_tvalid,
+    input  logic                  i_m_tready,
+    output logic [    BEAT_W-1:0] o_m_tdata,
+    output logic [BEAT_BYTES-1:0] o_m_tkeep,
+    output logic                  o_m_tlast,
+    output logic                  o_m_tuser,
 
-  // APB4
-  input  logic                  i_psel,
-  input  logic                  i_penable,
-  input  logic                  i_pwrite,
-  input  logic [APB_ADDR_W-1:0] i_paddr,
-  input  logic [APB_DATA_W-1:0] i_pwdata,
-  input  logic [3:0]            i_pstrb,
-  input  logic [2:0]            i_pprot,
-  output logic [APB_DATA_W-1:0] o_prdata,
-  output logic                  o_pready,
-  output logic                  o_pslverr
+    // APB4
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr
 );
 
   localparam int unsigned HEAD_STAGE = 7;
 
   // Register file outputs
-  logic                                 enable;
-  logic [MAX_LEN_W-1:0]                 max_len;
-  logic                                 active_bank;
-  logic [NUM_BANKS-1:0][NUM_PROGS-1:0]  prog_valid;
-  logic                                 rb_hold;
-  logic                                 rb_en;
-  logic [TABLE_ADDR_W-1:0]              rb_addr;
-  prog_t                                rb_prog;
-  logic                                 wr_en;
-  logic [TABLE_ADDR_W-1:0]              wr_addr;
-  prog_t                                wr_prog;
+  logic                                           enable;
+  logic         [   MAX_LEN_W-1:0]                max_len;
+  logic                                           active_bank;
+  logic         [   NUM_BANKS-1:0][NUM_PROGS-1:0] prog_valid;
+  logic                                           rb_hold;
+  logic                                           rb_en;
+  logic         [TABLE_ADDR_W-1:0]                rb_addr;
+  prog_t                                          rb_prog;
+  logic                                           wr_en;
+  logic         [TABLE_ADDR_W-1:0]                wr_addr;
+  prog_t                                          wr_prog;
 
   // Packet pipeline
-  logic                                 advance;
-  logic                                 phv_ready;
-  logic                                 phv_fire;
-  logic                                 offset_full;
-  logic [HEAD_STAGE:1]                  stage_valid_r;
-  logic [HEAD_STAGE:1]                  stage_valid_nxt;
-  logic [HEAD_STAGE:1][PHV_W-1:0]       phv_r;
-  meta_t [HEAD_STAGE:1]                 meta_r;
-  logic [HEAD_STAGE:1]                  prog_ok_r;
-  meta_t                                phv_meta;
-  prog_t                                prog;
+  logic                                           advance;
+  logic                                           phv_ready;
+  logic                                           phv_fire;
+  logic                                           offset_full;
+  logic         [    HEAD_STAGE:1]                stage_valid_r;
+  logic         [    HEAD_STAGE:1]                stage_valid_nxt;
+  logic         [    HEAD_STAGE:1][    PHV_W-1:0] phv_r;
+  meta_t        [    HEAD_STAGE:1]                meta_r;
+  logic         [    HEAD_STAGE:1]                prog_ok_r;
+  meta_t                                          phv_meta;
+  prog_t                                          prog;
 
   // Unit results
-  logic [NUM_SLOTS-1:0]                 emitted_p2;
-  logic signed [11:0]                   growth_ip4a_p4;
-  logic signed [11:0]                   growth_ip4b_p4;
-  logic signed [11:0]                   growth_udp_p4;
-  hdr_map_t                             head_map;
-  logic                                 head_hdr_over;
-  patch_t [NUM_PATCHES-1:0]             patch_p6;
-  logic                                 udp_zero_p6;
-  logic                                 len_wrap_p6;
-  logic                                 udp_zero_r;
-  logic                                 len_wrap_r;
-  logic [PHV_W-1:0]                     phv_patched;
-  pkt_ctrl_t                            head_ctrl;
-  logic                                 head_take;
+  logic         [   NUM_SLOTS-1:0]                emitted_p2;
+  logic signed  [            11:0]                growth_ip4a_p4;
+  logic signed  [            11:0]                growth_ip4b_p4;
+  logic signed  [            11:0]                growth_udp_p4;
+  hdr_map_t                                       head_map;
+  logic                                           head_hdr_over;
+  patch_t       [ NUM_PATCHES-1:0]                patch_p6;
+  logic                                           udp_zero_p6;
+  logic                                           len_wrap_p6;
+  logic                                           udp_zero_r;
+  logic                                           len_wrap_r;
+  logic         [       PHV_W-1:0]                phv_patched;
+  pkt_ctrl_t                                      head_ctrl;
+  logic                                           head_take;
 
   // Beat pipeline
-  logic                                 hdr_valid;
-  hdr_beat_t                            hdr_beat;
-  logic                                 hdr_ready;
-  logic                                 out_valid;
-  out_beat_t                            out_beat;
-  logic                                 out_ready;
-  frame_event_t                         frame_event;
-  logic                                 xbar_idle;
-  logic                                 merger_idle;
-  logic                                 framer_idle;
-  logic                                 block_idle;
-  logic                                 s_tready;
-  logic                                 m_tvalid;
-  logic                                 pready;
+  logic                                           hdr_valid;
+  hdr_beat_t                                      hdr_beat;
+  logic                                           hdr_ready;
+  logic                                           out_valid;
+  out_beat_t                                      out_beat;
+  logic                                           out_ready;
+  frame_event_t                                   frame_event;
+  logic                                           xbar_idle;
+  logic                                           merger_idle;
+  logic                                           framer_idle;
+  logic                                           block_idle;
+  logic                                           s_tready;
+  logic                                           m_tvalid;
+  logic                                           pready;
 
   // Accept a PHV when the pipeline moves
   assign advance = ~stage_valid_r[HEAD_STAGE] | head_take;
@@ -157,7 +157,7 @@ module gdp_top
     phv_patched = phv_r[HEAD_STAGE-1];
     for (int unsigned p = 0; p < NUM_PATCHES; p++) begin
       if (patch_p6[p].en) begin
-        phv_patched[16*patch_p6[p].word +: 16] = {patch_p6[p].value[7:0], patch_p6[p].value[15:8]};
+        phv_patched[16*patch_p6[p].word+:16] = {patch_p6[p].value[7:0], patch_p6[p].value[15:8]};
       end
     end
   end
@@ -182,133 +182,133 @@ module gdp_top
 
   // Register file and program tables
   gdp_apb_regs u_apb_regs (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_psel         (i_psel),
-    .i_penable      (i_penable),
-    .i_pwrite       (i_pwrite),
-    .i_paddr        (i_paddr),
-    .i_pwdata       (i_pwdata),
-    .i_pstrb        (i_pstrb),
-    .i_pprot        (i_pprot),
-    .o_prdata       (o_prdata),
-    .o_pready       (pready),
-    .o_pslverr      (o_pslverr),
-    .o_enable       (enable),
-    .o_max_len      (max_len),
-    .o_active_bank  (active_bank),
-    .o_prog_valid   (prog_valid),
-    .o_rb_hold      (rb_hold),
-    .o_rb_en        (rb_en),
-    .o_rb_addr      (rb_addr),
-    .i_rb_prog      (rb_prog),
-    .o_wr_en        (wr_en),
-    .o_wr_addr      (wr_addr),
-    .o_wr_prog      (wr_prog),
-    .i_pkt_in       (phv_fire),
-    .i_frame_event  (frame_event),
-    .i_idle         (block_idle)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .i_pprot      (i_pprot),
+      .o_prdata     (o_prdata),
+      .o_pready     (pready),
+      .o_pslverr    (o_pslverr),
+      .o_enable     (enable),
+      .o_max_len    (max_len),
+      .o_active_bank(active_bank),
+      .o_prog_valid (prog_valid),
+      .o_rb_hold    (rb_hold),
+      .o_rb_en      (rb_en),
+      .o_rb_addr    (rb_addr),
+      .i_rb_prog    (rb_prog),
+      .o_wr_en      (wr_en),
+      .o_wr_addr    (wr_addr),
+      .o_wr_prog    (wr_prog),
+      .i_pkt_in     (phv_fire),
+      .i_frame_event(frame_event),
+      .i_idle       (block_idle)
   );
 
   gdp_prog_table u_prog_table (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_rd_en    (phv_fire),
-    .i_rd_addr  ({active_bank, i_phv_prog}),
-    .o_prog     (prog),
-    .i_rb_en    (rb_en),
-    .i_rb_addr  (rb_addr),
-    .o_rb_prog  (rb_prog),
-    .i_wr_en    (wr_en),
-    .i_wr_addr  (wr_addr),
-    .i_wr_prog  (wr_prog)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (phv_fire),
+      .i_rd_addr({active_bank, i_phv_prog}),
+      .o_prog   (prog),
+      .i_rb_en  (rb_en),
+      .i_rb_addr(rb_addr),
+      .o_rb_prog(rb_prog),
+      .i_wr_en  (wr_en),
+      .i_wr_addr(wr_addr),
+      .i_wr_prog(wr_prog)
   );
 
   // Slot decode and prefix sums
   gdp_valid_decoder u_valid_decoder (
-    .i_clk          (i_clk),
-    .i_advance      (advance),
-    .i_prog         (prog),
-    .i_bitmap       (meta_r[1].bitmap),
-    .i_prog_ok      (prog_ok_r[1]),
-    .o_emitted_p2   (emitted_p2),
-    .o_growth_ip4a  (growth_ip4a_p4),
-    .o_growth_ip4b  (growth_ip4b_p4),
-    .o_growth_udp   (growth_udp_p4),
-    .o_map          (head_map),
-    .o_hdr_over     (head_hdr_over)
+      .i_clk        (i_clk),
+      .i_advance    (advance),
+      .i_prog       (prog),
+      .i_bitmap     (meta_r[1].bitmap),
+      .i_prog_ok    (prog_ok_r[1]),
+      .o_emitted_p2 (emitted_p2),
+      .o_growth_ip4a(growth_ip4a_p4),
+      .o_growth_ip4b(growth_ip4b_p4),
+      .o_growth_udp (growth_udp_p4),
+      .o_map        (head_map),
+      .o_hdr_over   (head_hdr_over)
   );
 
   // Length and checksum updates
   gdp_field_updater u_field_updater (
-    .i_clk          (i_clk),
-    .i_advance      (advance),
-    .i_phv          (phv_r[1]),
-    .i_phv_p2       (phv_r[2]),
-    .i_meta         (meta_r[1]),
-    .i_prog         (prog),
-    .i_emitted_p2   (emitted_p2),
-    .i_growth_ip4a  (growth_ip4a_p4),
-    .i_growth_ip4b  (growth_ip4b_p4),
-    .i_growth_udp   (growth_udp_p4),
-    .o_patch        (patch_p6),
-    .o_udp_zero     (udp_zero_p6),
-    .o_len_wrap     (len_wrap_p6)
+      .i_clk        (i_clk),
+      .i_advance    (advance),
+      .i_phv        (phv_r[1]),
+      .i_phv_p2     (phv_r[2]),
+      .i_meta       (meta_r[1]),
+      .i_prog       (prog),
+      .i_emitted_p2 (emitted_p2),
+      .i_growth_ip4a(growth_ip4a_p4),
+      .i_growth_ip4b(growth_ip4b_p4),
+      .i_growth_udp (growth_udp_p4),
+      .o_patch      (patch_p6),
+      .o_udp_zero   (udp_zero_p6),
+      .o_len_wrap   (len_wrap_p6)
   );
 
   // Header beats
   gdp_hdr_xbar u_hdr_xbar (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_head_valid   (stage_valid_r[HEAD_STAGE]),
-    .i_head_phv     (phv_r[HEAD_STAGE]),
-    .i_head_map     (head_map),
-    .i_head_ctrl    (head_ctrl),
-    .o_head_take    (head_take),
-    .o_beat_valid   (hdr_valid),
-    .o_beat         (hdr_beat),
-    .i_beat_ready   (hdr_ready),
-    .o_idle         (xbar_idle)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_head_valid(stage_valid_r[HEAD_STAGE]),
+      .i_head_phv  (phv_r[HEAD_STAGE]),
+      .i_head_map  (head_map),
+      .i_head_ctrl (head_ctrl),
+      .o_head_take (head_take),
+      .o_beat_valid(hdr_valid),
+      .o_beat      (hdr_beat),
+      .i_beat_ready(hdr_ready),
+      .o_idle      (xbar_idle)
   );
 
   // Header and payload join
   gdp_payload_merger u_payload_merger (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_offset_push  (phv_fire),
-    .i_offset       (i_phv_offset),
-    .o_offset_full  (offset_full),
-    .i_s_tvalid     (i_s_tvalid),
-    .o_s_tready     (s_tready),
-    .i_s_tdata      (i_s_tdata),
-    .i_s_tkeep      (i_s_tkeep),
-    .i_s_tlast      (i_s_tlast),
-    .i_s_tuser      (i_s_tuser),
-    .i_hdr_valid    (hdr_valid),
-    .i_hdr          (hdr_beat),
-    .o_hdr_ready    (hdr_ready),
-    .o_beat_valid   (out_valid),
-    .o_beat         (out_beat),
-    .i_beat_ready   (out_ready),
-    .o_idle         (merger_idle)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_offset_push(phv_fire),
+      .i_offset     (i_phv_offset),
+      .o_offset_full(offset_full),
+      .i_s_tvalid   (i_s_tvalid),
+      .o_s_tready   (s_tready),
+      .i_s_tdata    (i_s_tdata),
+      .i_s_tkeep    (i_s_tkeep),
+      .i_s_tlast    (i_s_tlast),
+      .i_s_tuser    (i_s_tuser),
+      .i_hdr_valid  (hdr_valid),
+      .i_hdr        (hdr_beat),
+      .o_hdr_ready  (hdr_ready),
+      .o_beat_valid (out_valid),
+      .o_beat       (out_beat),
+      .i_beat_ready (out_ready),
+      .o_idle       (merger_idle)
   );
 
   // Output stream
   gdp_out_framer u_out_framer (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_max_len      (max_len),
-    .i_beat_valid   (out_valid),
-    .i_beat         (out_beat),
-    .o_beat_ready   (out_ready),
-    .o_m_tvalid     (m_tvalid),
-    .i_m_tready     (i_m_tready),
-    .o_m_tdata      (o_m_tdata),
-    .o_m_tkeep      (o_m_tkeep),
-    .o_m_tlast      (o_m_tlast),
-    .o_m_tuser      (o_m_tuser),
-    .o_event        (frame_event),
-    .o_idle         (framer_idle)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_max_len   (max_len),
+      .i_beat_valid(out_valid),
+      .i_beat      (out_beat),
+      .o_beat_ready(out_ready),
+      .o_m_tvalid  (m_tvalid),
+      .i_m_tready  (i_m_tready),
+      .o_m_tdata   (o_m_tdata),
+      .o_m_tkeep   (o_m_tkeep),
+      .o_m_tlast   (o_m_tlast),
+      .o_m_tuser   (o_m_tuser),
+      .o_event     (frame_event),
+      .o_idle      (framer_idle)
   );
 
   assign block_idle = ~|stage_valid_r & xbar_idle & merger_idle & framer_idle;
@@ -322,36 +322,43 @@ module gdp_top
   // Assertions
 `ifndef SYNTHESIS
   property p_phv_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      i_phv_valid && !o_phv_ready |=> i_phv_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) i_phv_valid && !o_phv_ready |=> i_phv_valid;
   endproperty
 
   property p_out_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_m_tvalid && !i_m_tready |=> o_m_tvalid && $stable(o_m_tdata) && $stable(o_m_tlast)
-        && $stable(o_m_tkeep) && $stable(o_m_tuser);
+    @(posedge i_clk) disable iff (!i_rst_n) o_m_tvalid && !i_m_tready |=> o_m_tvalid && $stable(
+        o_m_tdata
+    ) && $stable(
+        o_m_tlast
+    ) && $stable(
+        o_m_tkeep
+    ) && $stable(
+        o_m_tuser
+    );
   endproperty
 
   property p_ready_no_fire_when_full;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      offset_full |-> !phv_fire;
+    @(posedge i_clk) disable iff (!i_rst_n) offset_full |-> !phv_fire;
   endproperty
 
   property p_rb_excludes_phv_read;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      rb_en |-> !phv_fire;
+    @(posedge i_clk) disable iff (!i_rst_n) rb_en |-> !phv_fire;
   endproperty
 
   property p_head_take_needs_head;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      head_take |-> stage_valid_r[HEAD_STAGE];
+    @(posedge i_clk) disable iff (!i_rst_n) head_take |-> stage_valid_r[HEAD_STAGE];
   endproperty
 
-  a_phv_stable: assume property (p_phv_stable);
-  a_out_stable: assert property (p_out_stable);
-  a_ready_no_fire_when_full: assert property (p_ready_no_fire_when_full);
-  a_rb_excludes_phv_read: assert property (p_rb_excludes_phv_read);
-  a_head_take_needs_head: assert property (p_head_take_needs_head);
+  a_phv_stable :
+  assume property (p_phv_stable);
+  a_out_stable :
+  assert property (p_out_stable);
+  a_ready_no_fire_when_full :
+  assert property (p_ready_no_fire_when_full);
+  a_rb_excludes_phv_read :
+  assert property (p_rb_excludes_phv_read);
+  a_head_take_needs_head :
+  assert property (p_head_take_needs_head);
 `endif
 
 endmodule
