@@ -108,9 +108,10 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
      - high
      - A slot with push and pop both set is unused and counts neither as
        pushed nor as popped. Unused slots are exempt from the commit rules
-     - ``unit/decoder`` (unused slots pointing at valid headers),
-       ``top/kat`` (push, pop and unused slots), ``top/regs`` (unused slots
-       exempt)
+     - ``top/pcap`` directed ``shim_push`` (the failing case itself: unused
+       slots point at the valid Ethernet instance), ``unit/decoder`` (unused
+       slots pointing at valid headers), ``top/kat`` (push, pop and unused
+       slots), ``top/regs`` (unused slots exempt)
    * - SR-2
      - A 192-byte header deadlocks: its control reaches the merger only after
        the last header beat, which cannot enter the full crossbar

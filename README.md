@@ -1,0 +1,77 @@
+# Gerlach-DPRS
+
+Gerlach-DPRS is a 100 Gb/s deparser and packet modifier for the last stage of a
+programmable match-action pipeline. It turns a 1,792-bit packet header vector
+(PHV) and a 32-bit validity bitmap into a 512-bit AXI4-Stream at one packet per
+cycle, rewrites IPv4 and UDP lengths and checksums incrementally, and is loaded
+with 16 emit programs over APB. It runs on one clock of 320 MHz in ASAP7.
+
+```
+            PHV + metadata                       payload (AXI4-Stream)
+                  |                                      |
+                  v                                      v
+   APB4 --> gdp_apb_regs      +---------------- gdp_payload_merger -------+
+               |              |   offset queue --> input drop --> skid     |
+               v              |                                  |         |
+         gdp_prog_table       |                                  v         |
+               |              |   header beat --> join + rotate + carry    |
+               v              +--------------------------|----------------+
+   p1 .. p7 packet pipeline (gdp_top)                    |
+     gdp_valid_decoder   gdp_field_updater               |
+               |  patch words into the PHV               |
+               v                                         |
+            head (p7) --> gdp_hdr_xbar (X1 resolve, X2 gather) --+
+                                                         |
+                                                         v
+                                                  gdp_out_framer --> AXI4-Stream out
+```
+
+## Features
+
+- PHV of 32 8-bit, 32 16-bit and 32 32-bit containers with a 32-bit validity
+  bitmap, one PHV accepted per cycle.
+- 16 emit programs in two banks, with 32 slots each (validity index, push,
+  pop, PHV base, length) and a checksum policy. Up to 32 header instances and
+  192 emitted header bytes.
+- IPv4 total length and header checksum for two IPv4 headers, UDP length, and
+  the UDP checksum by RFC 1624 from the parser's residual, with the UDP zero
+  rules. The payload is never read.
+- Payload joined at any byte offset, leading whole beats dropped at the input,
+  so the latency is fixed at 10 cycles whatever the offset, header or program.
+- Truncation at MAX_LEN, zero-length drop, error marking in `tuser`, sticky
+  error causes and counters.
+- APB4 register file with a staging buffer, commit rule checks, readback and
+  a bank swap between packets. The C header is `sw/include/gdp_regs.h`.
+
+The specification is `doc/interface.rst`. The design is described in
+`doc/design.rst`, the tests in `doc/testplan.rst` and `doc/testbench.rst`, the
+plan review in `doc/design_review.rst` and the open items in
+`doc/known_issues.rst`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Latency, PHV handshake to first output beat | fixed, at most 12 cycles | 10 cycles for P of 0, 63, 64, 132, 255 and H of 0, 42, 64, 192 | `make test` (`top/latency`) |
+| Idle output cycles, back-to-back packets, 64 to 9,216 bytes, 0 to 128 pushed | 0 | 0 in 700,801 beats | `make test` (`top/zero_idle`) |
+| Cell area, macros included | under 40,000 um2 | see `doc/known_issues.rst` until the first run is recorded | `make synth` |
+| Planted faults | 30, at most 2 waived | see `dv/mutants/mutants.tsv` | `make mutants` |
+
+## Building and testing
+
+The test command is:
+
+```
+make test
+```
+
+It builds the unit and top-level testbenches with Verilator and runs every
+test in `dv/unit` and `dv/top/tests.txt`, including the scapy and tshark
+checks of the pcap suites. The other targets are `make lint` (Verilator
+`-Wall` and slang on the simulation and asap7 builds), `make elab` (Yosys
+elaboration with latch, loop and driver checks), `make synth` (the
+OpenROAD flow's synthesis on asap7) and `make mutants` (the planted faults).
+`.ci/run` installs tshark and scapy and runs lint, elab, test and mutants.
+
+You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with scapy
+2.8.0, tshark and, for `make synth`, OpenROAD-flow-scripts in `FLOW_HOME`.
