@@ -67,6 +67,11 @@ synth:
 	TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
 	$(PYTHON) syn/report.py --work $(BUILD)/synth
+	GDP_LIBS="$$($(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	GDP_NETLIST=$(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v \
+	GDP_SDC=syn/constraint.sdc sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
+	@grep -q "^wns" $(BUILD)/synth/sta.log || { echo "synth: no timing summary"; exit 1; }
 
 # Run the planted faults
 mutants:

@@ -1,0 +1,32 @@
+Known issues
+============
+
+Every test in ``make test`` passes, and no test is listed here as a known
+failure. The items below are targets that are not yet met or not yet measured,
+and checks that are not built yet. Each has its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - ``make coverage`` is not built
+     - Line, branch and cover-point coverage joins the flow in a later release.
+       No coverage figure is claimed
+   * - ``make formal`` is not built
+     - No SymbiYosys proof has been written yet. The ordering, no-loss and
+       progress properties are checked only in simulation, as concurrent
+       assertions and by the scoreboard
+   * - ``make pnr`` is not built
+     - No layout has been run, so there is no routed timing, no hold check at
+       the fast corner and no gate-level simulation of the netlist from X.
+       The timing of the stall enables that drive the wide pipeline registers
+       (review finding DR-10) is therefore not measured
+   * - Timing before placement is measured on data pins only
+     - ``make synth`` falses the path from ``i_rst_n``, because the reset net is
+       unbuffered before placement
+   * - No clock gates
+     - Every pipeline register is held by a multiplexer on the advance enable.
+       Clock gates behind a wrapper would save area, and are left for closure
+       after the first layout
