@@ -11,7 +11,7 @@ YOSYS ?= yosys
 FLOW_HOME ?= /opt/orfs/flow
 
 RTL_F := rtl/gdp.f
-MACRO_STUB := syn/stubs/fakeregfile_32x46.v
+MACRO_STUB := syn/stubs/fakeregfile_32x46.v syn/stubs/ICGx1_ASAP7_75t_R.v
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 
 # Testbench builds run with assertions and random initial state

@@ -62,6 +62,9 @@ module gdp_top
 
   // Packet pipeline
   logic                                           advance;
+  logic                                           stage_clk;
+  logic                                           decoder_clk;
+  logic                                           updater_clk;
   logic                                           phv_ready;
   logic                                           phv_fire;
   logic                                           offset_full;
@@ -132,24 +135,43 @@ module gdp_top
     end
   end
 
-  // Capture the PHV and sample the program's valid bit
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      phv_r[1] <= i_phv_data;
-      meta_r[1] <= phv_meta;
-      prog_ok_r[1] <= prog_valid[active_bank][i_phv_prog];
-    end
-  end
+  // Gate the stage clocks with the advance
+  // The PHV stage registers are the widest in the block, so clock gates replace their hold
+  // multiplexers.
+  gdp_clock_gate u_stage_gate (
+      .i_clk        (i_clk),
+      .i_enable     (advance),
+      .i_test_enable(1'b0),
+      .o_gclk       (stage_clk)
+  );
 
-  // Carry the PHV to the head, applying the field patches last
-  for (genvar stage = 2; stage <= HEAD_STAGE; stage++) begin : g_stage
-    always_ff @(posedge i_clk) begin
-      if (advance) begin
-        phv_r[stage] <= (stage == HEAD_STAGE) ? phv_patched : phv_r[stage-1];
-        meta_r[stage] <= meta_r[stage-1];
-        prog_ok_r[stage] <= prog_ok_r[stage-1];
-      end
+  gdp_clock_gate u_decoder_gate (
+      .i_clk        (i_clk),
+      .i_enable     (advance),
+      .i_test_enable(1'b0),
+      .o_gclk       (decoder_clk)
+  );
+
+  gdp_clock_gate u_updater_gate (
+      .i_clk        (i_clk),
+      .i_enable     (advance),
+      .i_test_enable(1'b0),
+      .o_gclk       (updater_clk)
+  );
+
+  // Capture the PHV, sample the program's valid bit, and carry both to the head with the
+  // field patches applied last
+  always_ff @(posedge stage_clk) begin
+    phv_r[1] <= i_phv_data;
+    meta_r[1] <= phv_meta;
+    prog_ok_r[1] <= prog_valid[active_bank][i_phv_prog];
+    for (int unsigned stage = 2; stage <= HEAD_STAGE; stage++) begin
+      phv_r[stage] <= (stage == HEAD_STAGE) ? phv_patched : phv_r[stage-1];
+      meta_r[stage] <= meta_r[stage-1];
+      prog_ok_r[stage] <= prog_ok_r[stage-1];
     end
+    udp_zero_r <= udp_zero_p6;
+    len_wrap_r <= len_wrap_p6;
   end
 
   // Write the patch words into the PHV
@@ -159,13 +181,6 @@ module gdp_top
       if (patch_p6[p].en) begin
         phv_patched[16*patch_p6[p].word+:16] = {patch_p6[p].value[7:0], patch_p6[p].value[15:8]};
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      udp_zero_r <= udp_zero_p6;
-      len_wrap_r <= len_wrap_p6;
     end
   end
 
@@ -226,8 +241,8 @@ module gdp_top
 
   // Slot decode and prefix sums
   gdp_valid_decoder u_valid_decoder (
-      .i_clk        (i_clk),
-      .i_advance    (advance),
+      .i_clk        (decoder_clk),
+      .i_advance    (1'b1),
       .i_prog       (prog),
       .i_bitmap     (meta_r[1].bitmap),
       .i_prog_ok    (prog_ok_r[1]),
@@ -241,8 +256,8 @@ module gdp_top
 
   // Length and checksum updates
   gdp_field_updater u_field_updater (
-      .i_clk        (i_clk),
-      .i_advance    (advance),
+      .i_clk        (updater_clk),
+      .i_advance    (1'b1),
       .i_phv        (phv_r[1]),
       .i_phv_p2     (phv_r[2]),
       .i_meta       (meta_r[1]),
