@@ -53,6 +53,10 @@ module gdp_hdr_xbar
   addr_t [BEAT_BYTES-1:0] lane_base;
   addr_t carry_r;
 
+  // Gated clocks
+  logic x1_clk;
+  logic x2_clk;
+
   // Resolution register X1
   addr_t [BEAT_BYTES-1:0] x1_base_r;
   logic [PHV_W-1:0] x1_phv_r;
@@ -160,25 +164,36 @@ module gdp_hdr_xbar
     end
   end
 
+  // Gate the X1 and X2 clocks with their load enables
+  gdp_clock_gate u_x1_gate (
+      .i_clk        (i_clk),
+      .i_enable     (issue),
+      .i_test_enable(1'b0),
+      .o_gclk       (x1_clk)
+  );
+
+  gdp_clock_gate u_x2_gate (
+      .i_clk        (i_clk),
+      .i_enable     (x1_move),
+      .i_test_enable(1'b0),
+      .o_gclk       (x2_clk)
+  );
+
   // Carry the base of lane 63 into the next beat
   // Add 64 to the carried base because the next beat starts 64 header bytes later.
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      carry_r <= lane_base[BEAT_BYTES-1] + addr_t'(BEAT_BYTES);
-    end
+  always_ff @(posedge x1_clk) begin
+    carry_r <= lane_base[BEAT_BYTES-1] + addr_t'(BEAT_BYTES);
   end
 
   // Load X1
   // X1 holds each lane's PHV address less its lane number, and the gather adds the lane
   // number back through its decode constants.
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      x1_base_r  <= lane_base;
-      x1_phv_r   <= i_head_phv;
-      x1_first_r <= first_beat;
-      x1_last_r  <= last_beat;
-      x1_ctrl_r  <= i_head_ctrl;
-    end
+  always_ff @(posedge x1_clk) begin
+    x1_base_r  <= lane_base;
+    x1_phv_r   <= i_head_phv;
+    x1_first_r <= first_beat;
+    x1_last_r  <= last_beat;
+    x1_ctrl_r  <= i_head_ctrl;
   end
 
   // Gather one PHV byte per lane
@@ -206,13 +221,11 @@ module gdp_hdr_xbar
   end
 
   // Load X2
-  always_ff @(posedge i_clk) begin
-    if (x1_move) begin
-      x2_beat_r.data  <= gather_data;
-      x2_beat_r.first <= x1_first_r;
-      x2_beat_r.last  <= x1_last_r;
-      x2_beat_r.ctrl  <= x1_ctrl_r;
-    end
+  always_ff @(posedge x2_clk) begin
+    x2_beat_r.data  <= gather_data;
+    x2_beat_r.first <= x1_first_r;
+    x2_beat_r.last  <= x1_last_r;
+    x2_beat_r.ctrl  <= x1_ctrl_r;
   end
 
   assign o_beat_valid = x2_valid_r;

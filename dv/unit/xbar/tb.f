@@ -1,3 +1,4 @@
 rtl/gdp_pkg.sv
+rtl/gdp_clock_gate.sv
 rtl/gdp_hdr_xbar.sv
 dv/unit/xbar/tb_xbar.sv
