@@ -113,8 +113,9 @@ def draw(options):
                 continue
             key = "%s:%d" % (path, number)
             (control if CONTROL_WORDS.search(text) else data).append(key)
+    control_count = {"control": options.count, "data": 0}.get(options.kind, (options.count + 1) // 2)
     picks = []
-    for pool, count in ((control, (options.count + 1) // 2), (data, options.count // 2)):
+    for pool, count in ((control, control_count), (data, options.count - control_count)):
         picks += [(key, pool is control) for key in shuffled(pool, options.seed)[:count]]
     for key, is_control in picks:
         path, number = key.rsplit(":", 1)
@@ -202,6 +203,7 @@ def main():
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--kind", choices=["both", "control", "data"], default="both")
     draw_parser.add_argument("files", nargs="+")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
