@@ -29,6 +29,9 @@ Units
    * - ``gdp_rf_1r1w``
      - RAM wrapper: a behavioural model in simulation, 16 ``fakeregfile_32x46``
        tiles in the asap7 build
+   * - ``gdp_clock_gate``
+     - Clock gate wrapper: a latch and an AND in simulation, the asap7
+       ``ICGx1`` cell in the asap7 build
    * - ``gdp_valid_decoder``
      - Emitted, pushed and popped flags, prefix sums of the slot lengths, header
        length, growth behind each policy slot, the slot map carried to the head
@@ -87,7 +90,11 @@ could deadlock a packet whose header needs three beats.
 
 The PHV is needed twice: by the masked sums at the start and by the gather at
 the end. It therefore travels through the stage registers p1 to p7 and the
-crossbar's own copy, eight 1,792-bit registers with no reset.
+crossbar's own copy, eight 1,792-bit registers with no reset. The stage
+registers of the top, the decoder and the updater are clocked through
+``gdp_clock_gate`` wrappers enabled by the pipeline advance, in place of a hold
+multiplexer on every flop. The advance net then drives three clock gates
+rather than about 19,000 multiplexers.
 
 Flow control
 ------------

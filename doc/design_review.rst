@@ -92,10 +92,13 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
    * - DR-10
      - The stall enables drive about 19,000 flops through hold multiplexers
      - medium
-     - Enables are timed after placement, with clock gates behind a wrapper at
-       closure if the area is needed
-     - ``make synth`` area by unit. Layout timing of the enable nets is not
-       run yet, because ``make pnr`` does not exist yet
+     - The first synthesis showed the area was needed, so the stage registers
+       of the top, the decoder and the updater are clocked through clock gates
+       behind ``gdp_clock_gate``, and the advance drives three gates
+     - ``make synth`` area by unit, and every top-level test in ``make test``
+       runs through the gates. Layout timing of the gated clocks and of the
+       remaining enables is not run yet, because ``make pnr`` does not exist
+       yet
    * - DR-11
      - Area rows left out the slot state carried to the head and the program
        capture register

@@ -26,7 +26,7 @@ and checks that are not built yet. Each has its reason.
    * - Timing before placement is measured on data pins only
      - ``make synth`` falses the path from ``i_rst_n``, because the reset net is
        unbuffered before placement
-   * - No clock gates
-     - Every pipeline register is held by a multiplexer on the advance enable.
-       Clock gates behind a wrapper would save area, and are left for closure
-       after the first layout
+   * - Clock gates only on the packet pipeline
+     - The stage registers of the top, the decoder and the updater are clock
+       gated. The crossbar, merger, framer and register file still hold their
+       registers with enable multiplexers
