@@ -76,6 +76,9 @@ module gdp_field_updater
     return {word[WORD_W-2:0], word[WORD_W-1]};
   endfunction
 
+  // Gated stage clock
+  logic                                           stage_clk;
+
   // Program fields
   policy_t                                        policy;
   slot_t       [  NUM_SLOTS-1:0]                  slots;
@@ -225,6 +228,14 @@ module gdp_field_updater
   assign ip4_csum_bit[0] = policy.ip4a_csum;
   assign ip4_csum_bit[1] = policy.ip4b_csum;
 
+  // Gate the stage clock with the advance
+  gdp_clock_gate u_stage_gate (
+      .i_clk        (i_clk),
+      .i_enable     (i_advance),
+      .i_test_enable(1'b0),
+      .o_gclk       (stage_clk)
+  );
+
   // Read the PHV as big-endian words. Stage 2 uses the top's own stage 2 copy.
   always_comb begin
     for (int unsigned w = 0; w < PHV_WORDS; w++) begin
@@ -301,29 +312,27 @@ module gdp_field_updater
   // Fold the received checksum and covered sum
   assign csum_base_p1 = ones_add(~i_meta.l4_csum, ~i_meta.l4_sum);
 
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      ip4_mask_p2_r      <= ip4_mask_p1;
-      ph_mask_p2_r       <= ph_mask_p1;
-      region_mask_p2_r   <= region_mask_p1;
-      ip4_slot_p2_r      <= ip4_slot;
-      ip4_len_bit_p2_r   <= ip4_len_bit;
-      ip4_csum_bit_p2_r  <= ip4_csum_bit;
-      ip4_above_udp_p2_r <= ip4_above_udp_p1;
-      ip4_len_old_p2_r   <= ip4_len_old_p1;
-      udp_slot_p2_r      <= policy.udp_slot;
-      ph_slot_p2_r       <= policy.ph_slot;
-      udp_len_bit_p2_r   <= policy.udp_len;
-      udp_csum_bit_p2_r  <= policy.udp_csum;
-      udp_word_p2_r      <= udp_start_p1[WORD_ADDR_W-1:0];
-      udp_len_old_p2_r   <= udp_len_old_p1;
-      ph_ipv6_p2_r       <= policy.ph_ipv6;
-      tunnel_p2_r        <= policy.tunnel;
-      csum_base_p2_r     <= csum_base_p1;
-      c_zero_p2_r        <= (i_meta.l4_csum == '0);
-      for (int unsigned k = 0; k < NUM_IP4; k++) begin
-        ip4_word_p2_r[k] <= ip4_start_p1[k][WORD_ADDR_W-1:0];
-      end
+  always_ff @(posedge stage_clk) begin
+    ip4_mask_p2_r      <= ip4_mask_p1;
+    ph_mask_p2_r       <= ph_mask_p1;
+    region_mask_p2_r   <= region_mask_p1;
+    ip4_slot_p2_r      <= ip4_slot;
+    ip4_len_bit_p2_r   <= ip4_len_bit;
+    ip4_csum_bit_p2_r  <= ip4_csum_bit;
+    ip4_above_udp_p2_r <= ip4_above_udp_p1;
+    ip4_len_old_p2_r   <= ip4_len_old_p1;
+    udp_slot_p2_r      <= policy.udp_slot;
+    ph_slot_p2_r       <= policy.ph_slot;
+    udp_len_bit_p2_r   <= policy.udp_len;
+    udp_csum_bit_p2_r  <= policy.udp_csum;
+    udp_word_p2_r      <= udp_start_p1[WORD_ADDR_W-1:0];
+    udp_len_old_p2_r   <= udp_len_old_p1;
+    ph_ipv6_p2_r       <= policy.ph_ipv6;
+    tunnel_p2_r        <= policy.tunnel;
+    csum_base_p2_r     <= csum_base_p1;
+    c_zero_p2_r        <= (i_meta.l4_csum == '0);
+    for (int unsigned k = 0; k < NUM_IP4; k++) begin
+      ip4_word_p2_r[k] <= ip4_start_p1[k][WORD_ADDR_W-1:0];
     end
   end
 
@@ -374,24 +383,22 @@ module gdp_field_updater
       .o_row (udp_rows_p2)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      ip4_rows_p3_r       <= ip4_rows_p2;
-      udp_rows_p3_r       <= udp_rows_p2;
-      ip4_len_apply_p3_r  <= ip4_len_apply_p2;
-      ip4_csum_apply_p3_r <= ip4_csum_apply_p2;
-      ip4_in_region_p3_r  <= ip4_in_region_p2;
-      ip4_word_p3_r       <= ip4_word_p2_r;
-      ip4_len_old_p3_r    <= ip4_len_old_p2_r;
-      udp_len_apply_p3_r  <= udp_len_apply_p2;
-      udp_csum_apply_p3_r <= udp_csum_apply_p2;
-      udp_word_p3_r       <= udp_word_p2_r;
-      udp_len_old_p3_r    <= udp_len_old_p2_r;
-      ph_ipv6_p3_r        <= ph_ipv6_p2_r;
-      tunnel_p3_r         <= tunnel_p2_r;
-      csum_base_p3_r      <= csum_base_p2_r;
-      c_zero_p3_r         <= c_zero_p2_r;
-    end
+  always_ff @(posedge stage_clk) begin
+    ip4_rows_p3_r       <= ip4_rows_p2;
+    udp_rows_p3_r       <= udp_rows_p2;
+    ip4_len_apply_p3_r  <= ip4_len_apply_p2;
+    ip4_csum_apply_p3_r <= ip4_csum_apply_p2;
+    ip4_in_region_p3_r  <= ip4_in_region_p2;
+    ip4_word_p3_r       <= ip4_word_p2_r;
+    ip4_len_old_p3_r    <= ip4_len_old_p2_r;
+    udp_len_apply_p3_r  <= udp_len_apply_p2;
+    udp_csum_apply_p3_r <= udp_csum_apply_p2;
+    udp_word_p3_r       <= udp_word_p2_r;
+    udp_len_old_p3_r    <= udp_len_old_p2_r;
+    ph_ipv6_p3_r        <= ph_ipv6_p2_r;
+    tunnel_p3_r         <= tunnel_p2_r;
+    csum_base_p3_r      <= csum_base_p2_r;
+    c_zero_p3_r         <= c_zero_p2_r;
   end
 
   // Finish the sums with an end-around carry add
@@ -421,24 +428,22 @@ module gdp_field_updater
 
   assign udp_sum_p3 = ones_add(udp_pair_p3[0], udp_pair_p3[1]);
 
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      ip4_sum_p4_r        <= ip4_sum_p3;
-      udp_sum_p4_r        <= udp_sum_p3;
-      ip4_len_apply_p4_r  <= ip4_len_apply_p3_r;
-      ip4_csum_apply_p4_r <= ip4_csum_apply_p3_r;
-      ip4_in_region_p4_r  <= ip4_in_region_p3_r;
-      ip4_word_p4_r       <= ip4_word_p3_r;
-      ip4_len_old_p4_r    <= ip4_len_old_p3_r;
-      udp_len_apply_p4_r  <= udp_len_apply_p3_r;
-      udp_csum_apply_p4_r <= udp_csum_apply_p3_r;
-      udp_word_p4_r       <= udp_word_p3_r;
-      udp_len_old_p4_r    <= udp_len_old_p3_r;
-      ph_ipv6_p4_r        <= ph_ipv6_p3_r;
-      tunnel_p4_r         <= tunnel_p3_r;
-      csum_base_p4_r      <= csum_base_p3_r;
-      c_zero_p4_r         <= c_zero_p3_r;
-    end
+  always_ff @(posedge stage_clk) begin
+    ip4_sum_p4_r        <= ip4_sum_p3;
+    udp_sum_p4_r        <= udp_sum_p3;
+    ip4_len_apply_p4_r  <= ip4_len_apply_p3_r;
+    ip4_csum_apply_p4_r <= ip4_csum_apply_p3_r;
+    ip4_in_region_p4_r  <= ip4_in_region_p3_r;
+    ip4_word_p4_r       <= ip4_word_p3_r;
+    ip4_len_old_p4_r    <= ip4_len_old_p3_r;
+    udp_len_apply_p4_r  <= udp_len_apply_p3_r;
+    udp_csum_apply_p4_r <= udp_csum_apply_p3_r;
+    udp_word_p4_r       <= udp_word_p3_r;
+    udp_len_old_p4_r    <= udp_len_old_p3_r;
+    ph_ipv6_p4_r        <= ph_ipv6_p3_r;
+    tunnel_p4_r         <= tunnel_p3_r;
+    csum_base_p4_r      <= csum_base_p3_r;
+    c_zero_p4_r         <= c_zero_p3_r;
   end
 
   // Add the growth to the old lengths
@@ -496,24 +501,22 @@ module gdp_field_updater
 
   assign partial_p4 = ones_add(partial_pair_p4[0], partial_pair_p4[1]);
 
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      ip4_sum_p5_r        <= ip4_sum_p4_r;
-      ip4_len_emit_p5_r   <= ip4_len_emit_p4;
-      ip4_len_apply_p5_r  <= ip4_len_apply_p4_r;
-      ip4_csum_apply_p5_r <= ip4_csum_apply_p4_r;
-      ip4_len_only_p5_r   <= ip4_len_only_p4;
-      ip4_word_p5_r       <= ip4_word_p4_r;
-      udp_len_emit_p5_r   <= udp_len_emit_p4;
-      udp_len_apply_p5_r  <= udp_len_apply_p4_r;
-      udp_csum_apply_p5_r <= udp_csum_apply_p4_r;
-      udp_word_p5_r       <= udp_word_p4_r;
-      ph_ipv6_p5_r        <= ph_ipv6_p4_r;
-      tunnel_p5_r         <= tunnel_p4_r;
-      c_zero_p5_r         <= c_zero_p4_r;
-      partial_p5_r        <= partial_p4;
-      len_wrap_p5_r       <= len_wrap_p4;
-    end
+  always_ff @(posedge stage_clk) begin
+    ip4_sum_p5_r        <= ip4_sum_p4_r;
+    ip4_len_emit_p5_r   <= ip4_len_emit_p4;
+    ip4_len_apply_p5_r  <= ip4_len_apply_p4_r;
+    ip4_csum_apply_p5_r <= ip4_csum_apply_p4_r;
+    ip4_len_only_p5_r   <= ip4_len_only_p4;
+    ip4_word_p5_r       <= ip4_word_p4_r;
+    udp_len_emit_p5_r   <= udp_len_emit_p4;
+    udp_len_apply_p5_r  <= udp_len_apply_p4_r;
+    udp_csum_apply_p5_r <= udp_csum_apply_p4_r;
+    udp_word_p5_r       <= udp_word_p4_r;
+    ph_ipv6_p5_r        <= ph_ipv6_p4_r;
+    tunnel_p5_r         <= tunnel_p4_r;
+    c_zero_p5_r         <= c_zero_p4_r;
+    partial_p5_r        <= partial_p4;
+    len_wrap_p5_r       <= len_wrap_p4;
   end
 
   // Compute the IPv4 header checksums
@@ -588,12 +591,10 @@ module gdp_field_updater
     patch_p5[PATCH_UDP_CSUM].value = udp_csum_p5;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      patch_p6_r    <= patch_p5;
-      udp_zero_p6_r <= udp_zero_p5;
-      len_wrap_p6_r <= len_wrap_p5_r;
-    end
+  always_ff @(posedge stage_clk) begin
+    patch_p6_r    <= patch_p5;
+    udp_zero_p6_r <= udp_zero_p5;
+    len_wrap_p6_r <= len_wrap_p5_r;
   end
 
   assign o_patch    = patch_p6_r;

@@ -63,8 +63,6 @@ module gdp_top
   // Packet pipeline
   logic                                           advance;
   logic                                           stage_clk;
-  logic                                           decoder_clk;
-  logic                                           updater_clk;
   logic                                           phv_ready;
   logic                                           phv_fire;
   logic                                           offset_full;
@@ -135,28 +133,14 @@ module gdp_top
     end
   end
 
-  // Gate the stage clocks with the advance
-  // The PHV stage registers are the widest in the block, so clock gates replace their hold
+  // Gate the stage clock with the advance
+  // The PHV stage registers are the widest in the block, so a clock gate replaces their hold
   // multiplexers.
   gdp_clock_gate u_stage_gate (
       .i_clk        (i_clk),
       .i_enable     (advance),
       .i_test_enable(1'b0),
       .o_gclk       (stage_clk)
-  );
-
-  gdp_clock_gate u_decoder_gate (
-      .i_clk        (i_clk),
-      .i_enable     (advance),
-      .i_test_enable(1'b0),
-      .o_gclk       (decoder_clk)
-  );
-
-  gdp_clock_gate u_updater_gate (
-      .i_clk        (i_clk),
-      .i_enable     (advance),
-      .i_test_enable(1'b0),
-      .o_gclk       (updater_clk)
   );
 
   // Capture the PHV, sample the program's valid bit, and carry both to the head with the
@@ -241,8 +225,8 @@ module gdp_top
 
   // Slot decode and prefix sums
   gdp_valid_decoder u_valid_decoder (
-      .i_clk        (decoder_clk),
-      .i_advance    (1'b1),
+      .i_clk        (i_clk),
+      .i_advance    (advance),
       .i_prog       (prog),
       .i_bitmap     (meta_r[1].bitmap),
       .i_prog_ok    (prog_ok_r[1]),
@@ -256,8 +240,8 @@ module gdp_top
 
   // Length and checksum updates
   gdp_field_updater u_field_updater (
-      .i_clk        (updater_clk),
-      .i_advance    (1'b1),
+      .i_clk        (i_clk),
+      .i_advance    (advance),
       .i_phv        (phv_r[1]),
       .i_phv_p2     (phv_r[2]),
       .i_meta       (meta_r[1]),

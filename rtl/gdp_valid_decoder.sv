@@ -49,6 +49,9 @@ module gdp_valid_decoder
   typedef logic [HDR_SUM_W-1:0] hdr_sum_t;
   typedef logic signed [GROWTH_W-1:0] growth_t;
 
+  // Gated stage clock
+  logic stage_clk;
+
   // Stage 2 registers
   logic [NUM_SLOTS-1:0] emitted_p2_nxt;
   logic [NUM_SLOTS-1:0] pushed_p2_nxt;
@@ -97,6 +100,14 @@ module gdp_valid_decoder
     return (|value[GROUP_SUM_W-1:SAT_W]) ? '1 : value[SAT_W-1:0];
   endfunction
 
+  // Gate the stage clock with the advance
+  gdp_clock_gate u_stage_gate (
+      .i_clk        (i_clk),
+      .i_enable     (i_advance),
+      .i_test_enable(1'b0),
+      .o_gclk       (stage_clk)
+  );
+
   // Decode each slot against the bitmap
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
@@ -112,19 +123,17 @@ module gdp_valid_decoder
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      emitted_p2_r <= emitted_p2_nxt;
-      pushed_p2_r  <= pushed_p2_nxt;
-      popped_p2_r  <= popped_p2_nxt;
-      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        len_m1_p2_r[s] <= i_prog.slots[s].len_m1;
-        base_p2_r[s]   <= i_prog.slots[s].base;
-      end
-      growth_slot_p2_r[GROWTH_IP4A] <= i_prog.policy.ip4a_slot;
-      growth_slot_p2_r[GROWTH_IP4B] <= i_prog.policy.ip4b_slot;
-      growth_slot_p2_r[GROWTH_UDP]  <= i_prog.policy.udp_slot;
+  always_ff @(posedge stage_clk) begin
+    emitted_p2_r <= emitted_p2_nxt;
+    pushed_p2_r  <= pushed_p2_nxt;
+    popped_p2_r  <= popped_p2_nxt;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      len_m1_p2_r[s] <= i_prog.slots[s].len_m1;
+      base_p2_r[s]   <= i_prog.slots[s].base;
     end
+    growth_slot_p2_r[GROWTH_IP4A] <= i_prog.policy.ip4a_slot;
+    growth_slot_p2_r[GROWTH_IP4B] <= i_prog.policy.ip4b_slot;
+    growth_slot_p2_r[GROWTH_UDP]  <= i_prog.policy.udp_slot;
   end
 
   // Prefix the emitted lengths inside each group of eight slots
@@ -185,10 +194,8 @@ module gdp_valid_decoder
         localparam int unsigned BELOW_W = node_width(level - 1);
         logic signed [BELOW_W-1:0] node_p3_r[NUM_SLOTS>>(level-1)];
 
-        always_ff @(posedge i_clk) begin
-          if (i_advance) begin
-            node_p3_r <= g_level[level-1].node;
-          end
+        always_ff @(posedge stage_clk) begin
+          node_p3_r <= g_level[level-1].node;
         end
 
         always_comb begin
@@ -208,13 +215,11 @@ module gdp_valid_decoder
     assign growth_p4_nxt[growth] = g_level[SLOT_W].node[0];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      group_prefix_p3_r <= group_prefix_p3_nxt;
-      group_total_p3_r <= group_total_p3_nxt;
-      part_delta_p3_r <= part_delta_p3_nxt;
-      emitted_p3_r <= emitted_p2_r;
-    end
+  always_ff @(posedge stage_clk) begin
+    group_prefix_p3_r <= group_prefix_p3_nxt;
+    group_total_p3_r <= group_total_p3_nxt;
+    part_delta_p3_r <= part_delta_p3_nxt;
+    emitted_p3_r <= emitted_p2_r;
   end
 
   // Prefix the group totals into group bases and the header length
@@ -252,21 +257,17 @@ module gdp_valid_decoder
     map_p4_nxt.hdr_len = hdr_over_p4_nxt ? HDR_LEN_W'(MAX_HDR_BYTES) : hdr_sum[HDR_LEN_W-1:0];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      map_r[MAP_STAGE] <= map_p4_nxt;
-      hdr_over_r[MAP_STAGE] <= hdr_over_p4_nxt;
-      growth_p4_r <= growth_p4_nxt;
-    end
+  always_ff @(posedge stage_clk) begin
+    map_r[MAP_STAGE] <= map_p4_nxt;
+    hdr_over_r[MAP_STAGE] <= hdr_over_p4_nxt;
+    growth_p4_r <= growth_p4_nxt;
   end
 
   // Carry the map to the head
   for (genvar stage = MAP_STAGE + 1; stage <= HEAD_STAGE; stage++) begin : g_carry
-    always_ff @(posedge i_clk) begin
-      if (i_advance) begin
-        map_r[stage] <= map_r[stage-1];
-        hdr_over_r[stage] <= hdr_over_r[stage-1];
-      end
+    always_ff @(posedge stage_clk) begin
+      map_r[stage] <= map_r[stage-1];
+      hdr_over_r[stage] <= hdr_over_r[stage-1];
     end
   end
 

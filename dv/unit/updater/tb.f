@@ -1,4 +1,5 @@
 rtl/gdp_pkg.sv
+rtl/gdp_clock_gate.sv
 rtl/gdp_masked_sum.sv
 rtl/gdp_field_updater.sv
 dv/unit/updater/updater_model_pkg.sv
