@@ -137,7 +137,7 @@ def apply(row, tree):
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    matches = [number - 1 for number, text in candidate_lines(path) if text.strip() == row["old"]]
     if not matches:
         return False
     index = min(matches, key=lambda found: abs(found + 1 - int(row["line"])))
