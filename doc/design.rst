@@ -93,8 +93,9 @@ the end. It therefore travels through the stage registers p1 to p7 and the
 crossbar's own copy, eight 1,792-bit registers with no reset. The stage
 registers of the top, the decoder and the updater are clocked through
 ``gdp_clock_gate`` wrappers enabled by the pipeline advance, in place of a hold
-multiplexer on every flop. The advance net then drives three clock gates
-rather than about 19,000 multiplexers.
+multiplexer on every flop, so the advance net drives three clock gates rather
+than about 19,000 multiplexers. The crossbar's X1 and X2 registers have gates of
+their own on their load enables.
 
 Flow control
 ------------

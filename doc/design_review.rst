@@ -94,7 +94,8 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
      - medium
      - The first synthesis showed the area was needed, so the stage registers
        of the top, the decoder and the updater are clocked through clock gates
-       behind ``gdp_clock_gate``, and the advance drives three gates
+       behind ``gdp_clock_gate``, and the advance drives three gates. The
+       crossbar's X1 and X2 registers are gated on their load enables
      - ``make synth`` area by unit, and every top-level test in ``make test``
        runs through the gates. Layout timing of the gated clocks and of the
        remaining enables is not run yet, because ``make pnr`` does not exist

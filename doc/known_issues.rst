@@ -26,7 +26,8 @@ and checks that are not built yet. Each has its reason.
    * - Timing before placement is measured on data pins only
      - ``make synth`` falses the path from ``i_rst_n``, because the reset net is
        unbuffered before placement
-   * - Clock gates only on the packet pipeline
-     - The stage registers of the top, the decoder and the updater are clock
-       gated. The crossbar, merger, framer and register file still hold their
-       registers with enable multiplexers
+   * - Clock gates on the widest registers only
+     - The stage registers of the top, the decoder and the updater and the
+       crossbar's X1 and X2 registers are clock gated. The merger, framer,
+       program capture and register file still hold their registers with
+       enable multiplexers
