@@ -96,8 +96,9 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
        of the top, the decoder and the updater are clocked through clock gates
        behind ``gdp_clock_gate``, and the advance drives three gates. The
        crossbar's X1 and X2 registers are gated on their load enables
-     - ``make synth`` area by unit, and every top-level test in ``make test``
-       runs through the gates. Layout timing of the gated clocks and of the
+     - ``make synth`` area by unit (37,309 um2 in all, against 41,252 um2
+       before the gates), and every top-level test in ``make test`` runs
+       through the gates. Layout timing of the gated clocks and of the
        remaining enables is not run yet, because ``make pnr`` does not exist
        yet
    * - DR-11
@@ -105,7 +106,9 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
        capture register
      - low
      - Rows updated from the margin
-     - ``make synth`` area by unit
+     - ``make synth`` area by unit: decoder 2,633 um2 with its slot state,
+       tables and APB 2,986 um2 with the capture register (the README lists
+       every unit)
    * - SR-1
      - Unused slots have pop set and a valid index, so they count as popped
        headers and a total length of 100 becomes 52

@@ -23,6 +23,12 @@ and checks that are not built yet. Each has its reason.
        the fast corner and no gate-level simulation of the netlist from X.
        The timing of the stall enables that drive the wide pipeline registers
        (review finding DR-10) is therefore not measured
+   * - Crossbar, updater, top registers and tables over their budget rows
+     - ``make synth`` gives 15,296 um2 for the crossbar (row 11,500), 6,924
+       for the updater (row 4,500), 6,794 for the top's stage registers (row
+       6,000) and 2,986 for the tables and APB (row 2,800). The block total
+       of 37,309 um2 meets the 40,000 um2 target because the margin row and
+       the smaller units absorb the difference
    * - Timing before placement is measured on data pins only
      - ``make synth`` falses the path from ``i_rst_n``, because the reset net is
        unbuffered before placement

@@ -54,8 +54,24 @@ plan review in `doc/design_review.rst` and the open items in
 |---|---|---|---|
 | Latency, PHV handshake to first output beat | fixed, at most 12 cycles | 10 cycles for P of 0, 63, 64, 132, 255 and H of 0, 42, 64, 192 | `make test` (`top/latency`) |
 | Idle output cycles, back-to-back packets, 64 to 9,216 bytes, 0 to 128 pushed | 0 | 0 in 700,801 beats | `make test` (`top/zero_idle`) |
-| Cell area, macros included | under 40,000 um2 | see `doc/known_issues.rst` until the first run is recorded | `make synth` |
-| Planted faults | 30, at most 2 waived | see `dv/mutants/mutants.tsv` | `make mutants` |
+| Cell area, the 16 program table tiles included | under 40,000 um2 | 37,309 um2 | `make synth` |
+| Setup slack at 3.125 ns, slow corner, before placement | no negative slack | worst 179 ps (APB read data, port to port), 1,306 ps register to register | `make synth` |
+| Planted faults | 30, at most 2 waived | 30 of 30 killed | `make mutants` |
+
+Area by unit from the same run, against the plan's budget rows:
+
+| Unit | Area (um2) | Budget (um2) |
+|---|---|---|
+| `gdp_hdr_xbar` | 15,296 | 11,500 |
+| `gdp_field_updater` with its three masked sums | 6,924 | 4,500 |
+| `gdp_top` own logic (PHV and metadata stage registers, patch write) | 6,794 | 6,000 |
+| Tables and APB (`gdp_rf_1r1w` tiles 1,319, `gdp_apb_regs` 1,261, `gdp_prog_table` 406) | 2,986 | 2,800 |
+| `gdp_valid_decoder` | 2,633 | 2,800 |
+| `gdp_payload_merger` | 1,941 | 2,500 |
+| `gdp_out_framer` | 735 | 1,500 |
+
+Timing before placement uses ideal clocks, no wire load and no reset paths, so
+it is only a first check. No layout has been run.
 
 ## Building and testing
 
