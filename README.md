@@ -7,23 +7,22 @@ cycle, rewrites IPv4 and UDP lengths and checksums incrementally, and is loaded
 with 16 emit programs over APB. It runs on one clock of 320 MHz in ASAP7.
 
 ```
-            PHV + metadata                       payload (AXI4-Stream)
-                  |                                      |
-                  v                                      v
-   APB4 --> gdp_apb_regs      +---------------- gdp_payload_merger -------+
-               |              |   offset queue --> input drop --> skid     |
-               v              |                                  |         |
-         gdp_prog_table       |                                  v         |
-               |              |   header beat --> join + rotate + carry    |
-               v              +--------------------------|----------------+
-   p1 .. p7 packet pipeline (gdp_top)                    |
-     gdp_valid_decoder   gdp_field_updater               |
-               |  patch words into the PHV               |
-               v                                         |
-            head (p7) --> gdp_hdr_xbar (X1 resolve, X2 gather) --+
-                                                         |
-                                                         v
-                                                  gdp_out_framer --> AXI4-Stream out
+  APB4 ----------> gdp_apb_regs ----> gdp_prog_table (2 banks x 16 programs)
+                                             |
+  PHV + metadata -> p1 .. p7 packet pipeline (gdp_top)
+                      |   gdp_valid_decoder: emitted slots, offsets, H, growth
+                      |   gdp_field_updater: lengths, checksums, patch words
+                      v
+                    head (p7)
+                      |
+                      v
+                    gdp_hdr_xbar: X1 lane resolution, X2 byte gather
+                      |   header beats
+                      v
+  payload in ----> gdp_payload_merger: offset queue, beat drop, skid, rotate, join
+                      |
+                      v
+                    gdp_out_framer: tkeep, tlast, tuser, MAX_LEN, 2-beat buffer --> packet out
 ```
 
 ## Features
