@@ -1,0 +1,2 @@
+rtl/gdp_clock_gate.sv
+dv/unit/clock_gate/tb_clock_gate.sv
