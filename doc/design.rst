@@ -18,8 +18,11 @@ Units
    * - Unit
      - Job
    * - ``gdp_top``
-     - Ports, the PHV and metadata stage registers p1 to p7 with their valid
-       bits, the pipeline advance, the patch write into the PHV, wiring
+     - Ports and the wiring between the units, with no logic of its own
+   * - ``gdp_pkt_pipe``
+     - The PHV and metadata stage registers p1 to p7 with their valid bits,
+       the pipeline advance and PHV ready, the patch write into the PHV, the
+       control that rides with the first header beat
    * - ``gdp_apb_regs``
      - APB4 register file, staging buffer, commit rule check, readback, bank
        select and swap, valid bits, counters, error status
@@ -91,11 +94,12 @@ could deadlock a packet whose header needs three beats.
 The PHV is needed twice: by the masked sums at the start and by the gather at
 the end. It therefore travels through the stage registers p1 to p7 and the
 crossbar's own copy, eight 1,792-bit registers with no reset. The stage
-registers of the top, the decoder and the updater are clocked through
+registers of ``gdp_pkt_pipe``, the decoder and the updater are clocked through
 ``gdp_clock_gate`` wrappers enabled by the pipeline advance, in place of a hold
 multiplexer on every flop, so the advance net drives three clock gates rather
 than about 19,000 multiplexers. The crossbar's X1 and X2 registers have gates of
-their own on their load enables.
+their own on their load enables. Every clock gate takes ``i_test_enable``, so a
+scan shift clocks the gated registers whatever their functional enable.
 
 Flow control
 ------------

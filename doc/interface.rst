@@ -35,6 +35,11 @@ the address and control of the current access.
      - in
      - 1
      - Synchronous reset, active low
+   * - ``i_test_enable``
+     - in
+     - 1
+     - Scan test enable. Hold it low in operation and high during scan shift,
+       where it forces every internal clock gate open
    * - ``i_phv_valid``
      - in
      - 1

@@ -4,6 +4,7 @@ rtl/gdp_fifo.sv
 rtl/gdp_rf_1r1w.sv
 rtl/gdp_prog_table.sv
 rtl/gdp_apb_regs.sv
+rtl/gdp_pkt_pipe.sv
 rtl/gdp_valid_decoder.sv
 rtl/gdp_masked_sum.sv
 rtl/gdp_field_updater.sv

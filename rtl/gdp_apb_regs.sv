@@ -298,7 +298,7 @@ module gdp_apb_regs
 
   // Respond
   assign o_prdata = read_data;
-  assign o_pready = ~(readback_read_r | commit_start | readback_start);
+  assign o_pready = ~(readback_read_r | commit_start | readback_start) & i_rst_n;
   assign readback_valid = prog_valid_r[~active_bank_r][command_prog_r];
 
   always_comb begin

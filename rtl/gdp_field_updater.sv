@@ -4,6 +4,7 @@ module gdp_field_updater
   import gdp_pkg::*;
 (
     input  logic                          i_clk,
+    input  logic                          i_test_enable,
     input  logic                          i_advance,
     input  logic        [      PHV_W-1:0] i_phv,
     input  logic        [      PHV_W-1:0] i_phv_p2,
@@ -232,7 +233,7 @@ module gdp_field_updater
   gdp_clock_gate u_stage_gate (
       .i_clk        (i_clk),
       .i_enable     (i_advance),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_enable),
       .o_gclk       (stage_clk)
   );
 

@@ -4,6 +4,7 @@ module gdp_hdr_xbar
   import gdp_pkg::*;
 (
     input logic i_clk,
+    input logic i_test_enable,
     input logic i_rst_n,
 
     // Head of the packet pipeline
@@ -168,14 +169,14 @@ module gdp_hdr_xbar
   gdp_clock_gate u_x1_gate (
       .i_clk        (i_clk),
       .i_enable     (issue),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_enable),
       .o_gclk       (x1_clk)
   );
 
   gdp_clock_gate u_x2_gate (
       .i_clk        (i_clk),
       .i_enable     (x1_move),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_enable),
       .o_gclk       (x2_clk)
   );
 

@@ -175,7 +175,7 @@ module gdp_out_framer
   end
 
   // Drive the output stream from the head entry
-  assign o_m_tvalid = tvalid_r;
+  assign o_m_tvalid = tvalid_r & i_rst_n;
   assign o_m_tdata  = data_r[rd_ptr_r];
   assign o_m_tlast  = head.last;
   assign o_m_tuser  = |head.err;

@@ -283,7 +283,7 @@ module gdp_payload_merger
   assign second = skid_r[1];
   assign head_valid = (skid_level_r != '0);
   assign second_valid = (skid_level_r == SKID_LEVEL_W'(SKID_DEPTH));
-  assign o_s_tready = s_tready_r;
+  assign o_s_tready = s_tready_r & i_rst_n;
 
   // Take the packet control from the header beat while header beats remain
   assign hdr_phase = ~active_r | hdr_phase_r;

@@ -5,6 +5,7 @@ module gdp_top
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_enable,
 
     // PHV and metadata
     input  logic                  i_phv_valid,
@@ -45,8 +46,6 @@ module gdp_top
     output logic                  o_pslverr
 );
 
-  localparam int unsigned HEAD_STAGE = 7;
-
   // Register file outputs
   logic                                           enable;
   logic         [   MAX_LEN_W-1:0]                max_len;
@@ -62,16 +61,13 @@ module gdp_top
 
   // Packet pipeline
   logic                                           advance;
-  logic                                           stage_clk;
-  logic                                           phv_ready;
   logic                                           phv_fire;
   logic                                           offset_full;
-  logic         [    HEAD_STAGE:1]                stage_valid_r;
-  logic         [    HEAD_STAGE:1]                stage_valid_nxt;
-  logic         [    HEAD_STAGE:1][    PHV_W-1:0] phv_r;
-  meta_t        [    HEAD_STAGE:1]                meta_r;
-  logic         [    HEAD_STAGE:1]                prog_ok_r;
   meta_t                                          phv_meta;
+  logic         [       PHV_W-1:0]                phv_p1;
+  logic         [       PHV_W-1:0]                phv_p2;
+  meta_t                                          meta_p1;
+  logic                                           prog_ok_p1;
   prog_t                                          prog;
 
   // Unit results
@@ -84,9 +80,8 @@ module gdp_top
   patch_t       [ NUM_PATCHES-1:0]                patch_p6;
   logic                                           udp_zero_p6;
   logic                                           len_wrap_p6;
-  logic                                           udp_zero_r;
-  logic                                           len_wrap_r;
-  logic         [       PHV_W-1:0]                phv_patched;
+  logic                                           head_valid;
+  logic         [       PHV_W-1:0]                head_phv;
   pkt_ctrl_t                                      head_ctrl;
   logic                                           head_take;
 
@@ -102,14 +97,6 @@ module gdp_top
   logic                                           merger_idle;
   logic                                           framer_idle;
   logic                                           block_idle;
-  logic                                           s_tready;
-  logic                                           m_tvalid;
-  logic                                           pready;
-
-  // Accept a PHV when the pipeline moves
-  assign advance = ~stage_valid_r[HEAD_STAGE] | head_take;
-  assign phv_ready = enable & advance & ~offset_full & ~rb_hold;
-  assign phv_fire = i_phv_valid & phv_ready & i_rst_n;
 
   assign phv_meta.bitmap = i_phv_bitmap;
   assign phv_meta.prog = i_phv_prog;
@@ -117,67 +104,40 @@ module gdp_top
   assign phv_meta.l4_csum = i_phv_l4_csum;
   assign phv_meta.l4_sum = i_phv_l4_sum;
 
-  // Move the stage valid bits
-  always_comb begin
-    stage_valid_nxt = stage_valid_r;
-    if (advance) begin
-      stage_valid_nxt = {stage_valid_r[HEAD_STAGE-1:1], phv_fire};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= '0;
-    end else begin
-      stage_valid_r <= stage_valid_nxt;
-    end
-  end
-
-  // Gate the stage clock with the advance
-  // The PHV stage registers are the widest in the block, so a clock gate replaces their hold
-  // multiplexers.
-  gdp_clock_gate u_stage_gate (
-      .i_clk        (i_clk),
-      .i_enable     (advance),
-      .i_test_enable(1'b0),
-      .o_gclk       (stage_clk)
+  // PHV and metadata stages
+  gdp_pkt_pipe u_pkt_pipe (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_test_enable  (i_test_enable),
+      .i_phv_valid    (i_phv_valid),
+      .o_phv_ready    (o_phv_ready),
+      .i_phv_data     (i_phv_data),
+      .i_phv_meta     (phv_meta),
+      .o_phv_fire     (phv_fire),
+      .i_enable       (enable),
+      .i_offset_full  (offset_full),
+      .i_rb_hold      (rb_hold),
+      .i_active_bank  (active_bank),
+      .i_prog_valid   (prog_valid),
+      .o_advance      (advance),
+      .o_phv_p1       (phv_p1),
+      .o_phv_p2       (phv_p2),
+      .o_meta_p1      (meta_p1),
+      .o_prog_ok_p1   (prog_ok_p1),
+      .i_patch        (patch_p6),
+      .i_udp_zero     (udp_zero_p6),
+      .i_len_wrap     (len_wrap_p6),
+      .i_head_hdr_len (head_map.hdr_len),
+      .i_head_hdr_over(head_hdr_over),
+      .o_head_valid   (head_valid),
+      .o_head_phv     (head_phv),
+      .o_head_ctrl    (head_ctrl),
+      .i_head_take    (head_take),
+      .i_xbar_idle    (xbar_idle),
+      .i_merger_idle  (merger_idle),
+      .i_framer_idle  (framer_idle),
+      .o_idle         (block_idle)
   );
-
-  // Capture the PHV, sample the program's valid bit, and carry both to the head with the
-  // field patches applied last
-  always_ff @(posedge stage_clk) begin
-    phv_r[1] <= i_phv_data;
-    meta_r[1] <= phv_meta;
-    prog_ok_r[1] <= prog_valid[active_bank][i_phv_prog];
-    for (int unsigned stage = 2; stage <= HEAD_STAGE; stage++) begin
-      phv_r[stage] <= (stage == HEAD_STAGE) ? phv_patched : phv_r[stage-1];
-      meta_r[stage] <= meta_r[stage-1];
-      prog_ok_r[stage] <= prog_ok_r[stage-1];
-    end
-    udp_zero_r <= udp_zero_p6;
-    len_wrap_r <= len_wrap_p6;
-  end
-
-  // Write the patch words into the PHV
-  always_comb begin
-    phv_patched = phv_r[HEAD_STAGE-1];
-    for (int unsigned p = 0; p < NUM_PATCHES; p++) begin
-      if (patch_p6[p].en) begin
-        phv_patched[16*patch_p6[p].word+:16] = {patch_p6[p].value[7:0], patch_p6[p].value[15:8]};
-      end
-    end
-  end
-
-  // Assemble the control that rides with the first header beat
-  always_comb begin
-    head_ctrl = '0;
-    head_ctrl.hdr_len = head_map.hdr_len;
-    head_ctrl.offset = meta_r[HEAD_STAGE].offset;
-    head_ctrl.err.hdr_over = head_hdr_over;
-    head_ctrl.err.udp_zero = udp_zero_r;
-    head_ctrl.err.len_wrap = len_wrap_r;
-    head_ctrl.err.no_prog = ~prog_ok_r[HEAD_STAGE];
-  end
 
   // Register file and program tables
   gdp_apb_regs u_apb_regs (
@@ -191,7 +151,7 @@ module gdp_top
       .i_pstrb      (i_pstrb),
       .i_pprot      (i_pprot),
       .o_prdata     (o_prdata),
-      .o_pready     (pready),
+      .o_pready     (o_pready),
       .o_pslverr    (o_pslverr),
       .o_enable     (enable),
       .o_max_len    (max_len),
@@ -226,10 +186,11 @@ module gdp_top
   // Slot decode and prefix sums
   gdp_valid_decoder u_valid_decoder (
       .i_clk        (i_clk),
+      .i_test_enable(i_test_enable),
       .i_advance    (advance),
       .i_prog       (prog),
-      .i_bitmap     (meta_r[1].bitmap),
-      .i_prog_ok    (prog_ok_r[1]),
+      .i_bitmap     (meta_p1.bitmap),
+      .i_prog_ok    (prog_ok_p1),
       .o_emitted_p2 (emitted_p2),
       .o_growth_ip4a(growth_ip4a_p4),
       .o_growth_ip4b(growth_ip4b_p4),
@@ -241,10 +202,11 @@ module gdp_top
   // Length and checksum updates
   gdp_field_updater u_field_updater (
       .i_clk        (i_clk),
+      .i_test_enable(i_test_enable),
       .i_advance    (advance),
-      .i_phv        (phv_r[1]),
-      .i_phv_p2     (phv_r[2]),
-      .i_meta       (meta_r[1]),
+      .i_phv        (phv_p1),
+      .i_phv_p2     (phv_p2),
+      .i_meta       (meta_p1),
       .i_prog       (prog),
       .i_emitted_p2 (emitted_p2),
       .i_growth_ip4a(growth_ip4a_p4),
@@ -257,17 +219,18 @@ module gdp_top
 
   // Header beats
   gdp_hdr_xbar u_hdr_xbar (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_head_valid(stage_valid_r[HEAD_STAGE]),
-      .i_head_phv  (phv_r[HEAD_STAGE]),
-      .i_head_map  (head_map),
-      .i_head_ctrl (head_ctrl),
-      .o_head_take (head_take),
-      .o_beat_valid(hdr_valid),
-      .o_beat      (hdr_beat),
-      .i_beat_ready(hdr_ready),
-      .o_idle      (xbar_idle)
+      .i_clk        (i_clk),
+      .i_test_enable(i_test_enable),
+      .i_rst_n      (i_rst_n),
+      .i_head_valid (head_valid),
+      .i_head_phv   (head_phv),
+      .i_head_map   (head_map),
+      .i_head_ctrl  (head_ctrl),
+      .o_head_take  (head_take),
+      .o_beat_valid (hdr_valid),
+      .o_beat       (hdr_beat),
+      .i_beat_ready (hdr_ready),
+      .o_idle       (xbar_idle)
   );
 
   // Header and payload join
@@ -278,7 +241,7 @@ module gdp_top
       .i_offset     (i_phv_offset),
       .o_offset_full(offset_full),
       .i_s_tvalid   (i_s_tvalid),
-      .o_s_tready   (s_tready),
+      .o_s_tready   (o_s_tready),
       .i_s_tdata    (i_s_tdata),
       .i_s_tkeep    (i_s_tkeep),
       .i_s_tlast    (i_s_tlast),
@@ -300,7 +263,7 @@ module gdp_top
       .i_beat_valid(out_valid),
       .i_beat      (out_beat),
       .o_beat_ready(out_ready),
-      .o_m_tvalid  (m_tvalid),
+      .o_m_tvalid  (o_m_tvalid),
       .i_m_tready  (i_m_tready),
       .o_m_tdata   (o_m_tdata),
       .o_m_tkeep   (o_m_tkeep),
@@ -310,20 +273,8 @@ module gdp_top
       .o_idle      (framer_idle)
   );
 
-  assign block_idle = ~|stage_valid_r & xbar_idle & merger_idle & framer_idle;
-
-  // Hold every handshake low while in reset
-  assign o_phv_ready = phv_ready & i_rst_n;
-  assign o_s_tready = s_tready & i_rst_n;
-  assign o_m_tvalid = m_tvalid & i_rst_n;
-  assign o_pready = pready & i_rst_n;
-
   // Assertions
 `ifndef SYNTHESIS
-  property p_phv_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) i_phv_valid && !o_phv_ready |=> i_phv_valid;
-  endproperty
-
   property p_out_stable;
     @(posedge i_clk) disable iff (!i_rst_n) o_m_tvalid && !i_m_tready |=> o_m_tvalid && $stable(
         o_m_tdata
@@ -336,28 +287,14 @@ module gdp_top
     );
   endproperty
 
-  property p_ready_no_fire_when_full;
-    @(posedge i_clk) disable iff (!i_rst_n) offset_full |-> !phv_fire;
-  endproperty
-
   property p_rb_excludes_phv_read;
     @(posedge i_clk) disable iff (!i_rst_n) rb_en |-> !phv_fire;
   endproperty
 
-  property p_head_take_needs_head;
-    @(posedge i_clk) disable iff (!i_rst_n) head_take |-> stage_valid_r[HEAD_STAGE];
-  endproperty
-
-  a_phv_stable :
-  assume property (p_phv_stable);
   a_out_stable :
   assert property (p_out_stable);
-  a_ready_no_fire_when_full :
-  assert property (p_ready_no_fire_when_full);
   a_rb_excludes_phv_read :
   assert property (p_rb_excludes_phv_read);
-  a_head_take_needs_head :
-  assert property (p_head_take_needs_head);
 `endif
 
 endmodule

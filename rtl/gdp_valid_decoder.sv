@@ -6,6 +6,7 @@ module gdp_valid_decoder
     localparam int unsigned GROWTH_W = 12
 ) (
     input  logic                            i_clk,
+    input  logic                            i_test_enable,
     input  logic                            i_advance,
     // Only the growth slot numbers of the policy are used here, the updater reads the rest.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -104,7 +105,7 @@ module gdp_valid_decoder
   gdp_clock_gate u_stage_gate (
       .i_clk        (i_clk),
       .i_enable     (i_advance),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_enable),
       .o_gclk       (stage_clk)
   );
 

@@ -12,6 +12,7 @@ module tb_top;
   gdp_top dut (
     .i_clk         (clk),
     .i_rst_n       (bus.rst_n),
+    .i_test_enable (1'b0),
     .i_phv_valid   (bus.phv_valid),
     .o_phv_ready   (bus.phv_ready),
     .i_phv_data    (bus.phv_data),

@@ -67,6 +67,7 @@ module tb_decoder;
 
   gdp_valid_decoder dut (
       .i_clk        (clk),
+      .i_test_enable (1'b0),
       .i_advance    (advance),
       .i_prog       (prog),
       .i_bitmap     (bitmap),

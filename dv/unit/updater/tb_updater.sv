@@ -35,6 +35,7 @@ module tb_updater;
 
   gdp_field_updater u_dut (
       .i_clk        (clk),
+      .i_test_enable (1'b0),
       .i_advance    (advance),
       .i_phv        (phv),
       .i_phv_p2     (phv_p2),

@@ -130,6 +130,7 @@ module tb_xbar;
 
   gdp_hdr_xbar u_dut (
       .i_clk       (clk),
+      .i_test_enable (1'b0),
       .i_rst_n     (rst_n),
       .i_head_valid(head_valid),
       .i_head_phv  (head_phv),

@@ -9,7 +9,7 @@ with 16 emit programs over APB. It runs on one clock of 320 MHz in ASAP7.
 ```
   APB4 ----------> gdp_apb_regs ----> gdp_prog_table (2 banks x 16 programs)
                                              |
-  PHV + metadata -> p1 .. p7 packet pipeline (gdp_top)
+  PHV + metadata -> p1 .. p7 packet pipeline (gdp_pkt_pipe)
                       |   gdp_valid_decoder: emitted slots, offsets, H, growth
                       |   gdp_field_updater: lengths, checksums, patch words
                       v
@@ -63,7 +63,7 @@ Area by unit from the same run, against the plan's budget rows:
 |---|---|---|
 | `gdp_hdr_xbar` | 15,296 | 11,500 |
 | `gdp_field_updater` with its three masked sums | 6,924 | 4,500 |
-| `gdp_top` own logic (PHV and metadata stage registers, patch write) | 6,794 | 6,000 |
+| `gdp_pkt_pipe` (PHV and metadata stage registers, patch write) | 6,794 | 6,000 |
 | Tables and APB (`gdp_rf_1r1w` tiles 1,319, `gdp_apb_regs` 1,261, `gdp_prog_table` 406) | 2,986 | 2,800 |
 | `gdp_valid_decoder` | 2,633 | 2,800 |
 | `gdp_payload_merger` | 1,941 | 2,500 |
