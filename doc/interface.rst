@@ -15,9 +15,8 @@ Ports
 
 All inputs are sampled on the rising edge of ``i_clk``. Every output is driven
 from a register or from registers through logic. No output depends
-combinationally on an input, with two exceptions: ``i_rst_n`` forces the four
-handshake outputs low (see Reset), and the APB read data and response depend on
-the address and control of the current access.
+combinationally on an input, with one exception: ``i_rst_n`` forces the four
+handshake outputs low (see Reset).
 
 .. list-table::
    :header-rows: 1
@@ -465,8 +464,10 @@ clear, and for one cycle during READBACK.
 Register map
 ------------
 
-Registers are 32 bits wide. An access to a register completes in the first
-access cycle with ``o_pready`` high, except COMMIT and READBACK. A read of an
+Registers are 32 bits wide. The block decodes an access in its setup phase
+and drives ``o_prdata``, ``o_pready`` and ``o_pslverr`` from registers in the
+access phase. An access to a register completes in the first access cycle with
+``o_pready`` high, except COMMIT and READBACK. A read of an
 unmapped address returns 0 with ``o_pslverr``. A write to an unmapped address
 or to a read-only register ends with ``o_pslverr`` and changes nothing. A read
 of a write-only register returns 0 without error. Writes honour ``i_pstrb``: a
@@ -586,6 +587,18 @@ ERRORS and TRUNCS at the handshake of the packet's tlast beat on the output;
 DROPS, and ERRORS for a dropped packet with a cause, when the block discards
 the packet. ERR_STATUS bits are set at the same points as ERRORS.
 
+Timing of accesses
+~~~~~~~~~~~~~~~~~~
+
+A read returns the register as it is in the setup cycle of the transfer. The
+counters, ERR_STATUS and STATUS can change in the setup and access cycles, and
+such a change shows in the next read. A write takes effect at the end of the
+access cycle in which ``o_pready`` is high. You can start the next setup phase
+in the cycle after that, with no idle cycle, and it sees every effect of the
+transfer before it. A read that follows a write in this way returns the written
+value, and a read of STAGE_SLOT or STAGE_POLICY that follows a READBACK returns
+the loaded entry.
+
 Program tables
 ~~~~~~~~~~~~~~
 
@@ -636,6 +649,15 @@ Requests that meet
      - The counter ends at 1, so no event is lost
    * - ERR_STATUS set and W1C of the same bit
      - The bit ends set
+   * - Counter event or ERR_STATUS set in the setup cycle of a CNT_CLEAR or
+       W1C write
+     - The event comes first and the write clears it
+   * - Counter event, ERR_STATUS set or IDLE change in the setup or access
+       cycle of a read of that register
+     - The read returns the value of the setup cycle. The change shows in the
+       next read
+   * - Write and a read of the same register in back-to-back transfers
+     - The read returns the written value
    * - MAX_LEN write and traffic
      - Each packet uses one MAX_LEN value. Change MAX_LEN while STATUS.IDLE is
        set to know which value a packet uses

@@ -143,6 +143,16 @@ module gdp_apb_regs
   logic                                          decode_error;
   logic        [            31:0]                read_data;
 
+  // Response registers
+  logic                                          setup;
+  logic                                          command_wait;
+  logic        [  APB_DATA_W-1:0]                prdata_r;
+  logic        [  APB_DATA_W-1:0]                prdata_nxt;
+  logic                                          pready_r;
+  logic                                          pready_nxt;
+  logic                                          pslverr_r;
+  logic                                          pslverr_nxt;
+
   // Requests of this access
   logic                                          ctrl_write;
   logic                                          max_len_write;
@@ -296,20 +306,44 @@ module gdp_apb_regs
     endcase
   end
 
-  // Respond
-  assign o_prdata = read_data;
-  assign o_pready = ~(readback_read_r | commit_start | readback_start) & i_rst_n;
+  // Load the response in the setup phase and at the end of each wait
+  assign setup = i_psel & ~i_penable;
+  assign command_wait = i_pwrite & i_pstrb[0]
+                      & ((reg_sel == SEL_COMMIT) | (reg_sel == SEL_READBACK));
   assign readback_valid = prog_valid_r[~active_bank_r][command_prog_r];
 
   always_comb begin
-    if (commit_write_r) begin
-      o_pslverr = ~commit_ok_r;
-    end else if (readback_load_r) begin
-      o_pslverr = ~readback_valid;
-    end else begin
-      o_pslverr = decode_error;
+    prdata_nxt  = prdata_r;
+    pready_nxt  = ~readback_start;
+    pslverr_nxt = pslverr_r;
+    if (setup) begin
+      prdata_nxt  = read_data;
+      pready_nxt  = ~command_wait;
+      pslverr_nxt = decode_error;
+    end else if (commit_start) begin
+      pslverr_nxt = ~rules_ok;
+    end else if (readback_read_r) begin
+      pslverr_nxt = ~readback_valid;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prdata_r  <= '0;
+      pready_r  <= 1'b1;
+      pslverr_r <= 1'b0;
+    end else begin
+      prdata_r  <= prdata_nxt;
+      pready_r  <= pready_nxt;
+      pslverr_r <= pslverr_nxt;
+    end
+  end
+
+  // Respond from the registers. The reset gating of the handshake is the one
+  // path from an input to an APB output.
+  assign o_prdata = prdata_r;
+  assign o_pready = pready_r & i_rst_n;
+  assign o_pslverr = pslverr_r;
 
   // Sequence COMMIT and READBACK
   assign commit_ok_nxt = commit_start ? rules_ok : commit_ok_r;
@@ -542,6 +576,10 @@ module gdp_apb_regs
 
   // Keep the formatter from splitting the system calls below
   // verilog_format: off
+  property p_setup_holds_request;
+    @(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> $stable(request);
+  endproperty
+
   property p_wait_holds_access;
     @(posedge i_clk) disable iff (!i_rst_n)
       i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(request);
@@ -579,6 +617,8 @@ module gdp_apb_regs
 
   a_setup_then_access :
   assume property (p_setup_then_access);
+  a_setup_holds_request :
+  assume property (p_setup_holds_request);
   a_wait_holds_access :
   assume property (p_wait_holds_access);
   a_readback_sequence :

@@ -40,6 +40,7 @@ module tb_apb;
   prog_t                               table_entry [TABLE_DEPTH];
   int                                  write_cycles;
   int                                  read_cycles;
+  int                                  idle_cycles;
   int                                  passed;
   int                                  failed;
   apb_model                            model;
@@ -104,8 +105,9 @@ module tb_apb;
     rb_prog <= rb_en ? table_entry[rb_addr] : random_prog();
   end
 
-  // Count table port cycles and watch reset
+  // Count table port cycles and idle bus cycles, and watch reset
   always @(posedge clk) begin
+    if (rst_n && !psel) idle_cycles++;
     if (wr_en) write_cycles++;
     if (rb_en && rst_n) read_cycles++;
     if (!rst_n && wr_en) begin
@@ -123,14 +125,16 @@ module tb_apb;
     end
   endtask
 
-  // One APB transfer with optional events in its first access cycle. Drive at
-  // the falling edge with blocking assignments, so that a transfer following at
-  // once overrides the idle values left by the one before.
+  // One APB transfer with optional events in its first access cycle, or in its
+  // setup cycle when event_in_setup is set. Drive at the falling edge with
+  // blocking assignments, so that a transfer following at once overrides the
+  // idle values left by the one before.
   task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                               input logic [3:0] strobe, output logic [31:0] rdata,
                               output logic error, output int cycles,
                               input bit event_pkt_in = 1'b0,
-                              input frame_event_t event_frame = '0);
+                              input frame_event_t event_frame = '0,
+                              input bit event_in_setup = 1'b0);
     bit done;
 
     psel = 1'b1;
@@ -140,11 +144,15 @@ module tb_apb;
     pwdata = wdata;
     pstrb = write ? strobe : 4'h0;
     pprot = 3'($urandom);
+    if (event_in_setup) begin
+      pkt_in = event_pkt_in;
+      frame_event = event_frame;
+    end
     @(negedge clk);
 
     penable = 1'b1;
-    pkt_in = event_pkt_in;
-    frame_event = event_frame;
+    pkt_in = event_in_setup ? 1'b0 : event_pkt_in;
+    frame_event = event_in_setup ? '0 : event_frame;
     cycles = 0;
     done = 1'b0;
     rdata = 'x;
@@ -174,20 +182,29 @@ module tb_apb;
     pwdata = 32'($urandom);
   endtask
 
-  // Run a transfer and compare it with the model
+  // Run a transfer and compare it with the model. A read returns the registers
+  // as they are in the setup cycle and a write acts in the access cycle, so
+  // events in the setup cycle come after a read and before a write.
   task automatic apb_check(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                            input logic [3:0] strobe, input string label,
                            input bit event_pkt_in = 1'b0,
-                           input frame_event_t event_frame = '0);
+                           input frame_event_t event_frame = '0,
+                           input bit event_in_setup = 1'b0);
     response_t   expected;
     logic [31:0] rdata;
     logic        error;
     int          cycles;
     string       where;
 
+    if (event_in_setup && write) begin
+      model.count(event_pkt_in, event_frame);
+    end
     expected = model.access(write, addr, wdata, strobe);
-    model.count(event_pkt_in, event_frame);
-    apb_transfer(write, addr, wdata, strobe, rdata, error, cycles, event_pkt_in, event_frame);
+    if (!(event_in_setup && write)) begin
+      model.count(event_pkt_in, event_frame);
+    end
+    apb_transfer(write, addr, wdata, strobe, rdata, error, cycles, event_pkt_in, event_frame,
+                 event_in_setup);
 
     where = $sformatf("%s: %s 0x%03h data 0x%08h strobe %b", label, write ? "write" : "read",
                       addr, wdata, strobe);
@@ -1160,6 +1177,121 @@ module tb_apb;
     $display("test random: done");
   endtask
 
+  // Transfers with no idle cycle between them, so that every setup phase falls
+  // in the cycle after the last access cycle of the transfer before
+  task automatic test_back_to_back();
+    image_prog_t candidate;
+    image_prog_t scribble;
+    frame_event_t all;
+    logic [11:0] addr;
+    logic [31:0] value;
+    int          idle_before;
+    int          slot;
+    $display("test back_to_back: start");
+    apply_reset(2);
+    all = '{err: 8'hFF, err_pkt: 1'b1, trunc: 1'b1, drop: 1'b1, pkt_out: 1'b1};
+    candidate = round_trip_program(60);
+    scribble = round_trip_program(61);
+    scribble.policy = 32'h0F0F_0F0F;
+    idle_before = idle_cycles;
+
+    // Read after write of the same register
+    write_reg(ADDR_CTRL, 32'h1, "back_to_back CTRL");
+    read_reg(ADDR_CTRL, "back_to_back CTRL");
+    write_reg(ADDR_CTRL, 32'h0, "back_to_back CTRL");
+    read_reg(ADDR_CTRL, "back_to_back CTRL");
+    write_reg(ADDR_MAX_LEN, 32'h0000_1234, "back_to_back MAX_LEN");
+    read_reg(ADDR_MAX_LEN, "back_to_back MAX_LEN");
+    apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_003F, 4'hF, "back_to_back MAX_LEN below the floor");
+    read_reg(ADDR_MAX_LEN, "back_to_back MAX_LEN after the refused write");
+    apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_0040, 4'h1, "back_to_back MAX_LEN low byte");
+    read_reg(ADDR_MAX_LEN, "back_to_back MAX_LEN low byte");
+    write_reg(ADDR_STAGE_POLICY, 32'h1234_5678, "back_to_back STAGE_POLICY");
+    read_reg(ADDR_STAGE_POLICY, "back_to_back STAGE_POLICY");
+
+    // Staged slot writes, each read back at once
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      write_reg(ADDR_STAGE_SLOT + 12'(4 * s), scribble.slot[s] ^ 32'(s), "back_to_back slot");
+      read_reg(ADDR_STAGE_SLOT + 12'(4 * s), "back_to_back slot");
+    end
+    for (int strobe = 0; strobe < 16; strobe++) begin
+      apb_check(1'b1, ADDR_STAGE_SLOT + 12'(4 * strobe), $urandom, 4'(strobe),
+                "back_to_back slot strobe");
+      read_reg(ADDR_STAGE_SLOT + 12'(4 * strobe), "back_to_back slot strobe");
+    end
+
+    // Events with the write before the read, and in the read's own setup cycle
+    apb_check(1'b1, ADDR_ERR_STATUS, 32'h0000_000F, 4'h1, "back_to_back W1C with events", 1'b1,
+              all);
+    read_reg(ADDR_ERR_STATUS, "back_to_back ERR_STATUS");
+    apb_check(1'b1, ADDR_CNT_CLEAR, 32'h0000_001F, 4'h1, "back_to_back clear with events", 1'b1,
+              all);
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      apb_check(1'b0, ADDR_PKT_IN + 12'(4 * c), '0, 4'h0, "back_to_back counter, setup event",
+                1'b1, all, 1'b1);
+    end
+    apb_check(1'b0, ADDR_ERR_STATUS, '0, 4'h0, "back_to_back ERR_STATUS, setup event", 1'b0,
+              '{err: 8'h20, err_pkt: 1'b1, trunc: 1'b0, drop: 1'b0, pkt_out: 1'b0}, 1'b1);
+    read_reg(ADDR_ERR_STATUS, "back_to_back ERR_STATUS after the setup event");
+    apb_check(1'b1, ADDR_CNT_CLEAR, 32'h0000_0001, 4'h1, "back_to_back clear, setup event", 1'b1,
+              all, 1'b1);
+    read_reg(ADDR_PKT_IN, "back_to_back PKT_IN after the clear");
+
+    // Bank swap and the status read right after it
+    write_reg(ADDR_SWAP, 32'h1, "back_to_back SWAP");
+    read_reg(ADDR_STATUS, "back_to_back STATUS");
+    write_reg(ADDR_SWAP, 32'h1, "back_to_back SWAP");
+    read_reg(ADDR_STATUS, "back_to_back STATUS");
+    check_outputs("back_to_back swap");
+
+    // Commit, valid bits read at once, readback and every slot read at once
+    stage(candidate, "back_to_back stage");
+    apb_check(1'b1, ADDR_COMMIT, 32'h0000_0003, 4'h1, "back_to_back COMMIT");
+    read_reg(ADDR_PROG_VALID, "back_to_back PROG_VALID");
+    stage(scribble, "back_to_back scribble");
+    apb_check(1'b1, ADDR_READBACK, 32'h0000_0003, 4'h1, "back_to_back READBACK");
+    read_reg(ADDR_STAGE_SLOT, "back_to_back slot 0 after READBACK");
+    read_all("back_to_back after READBACK");
+
+    // Errors do not stay on the next transfer
+    scribble.slot[2] = make_slot(116, 6, 2, 1'b0, 1'b0);
+    stage(scribble, "back_to_back illegal");
+    apb_check(1'b1, ADDR_COMMIT, 32'h0000_0004, 4'h1, "back_to_back illegal COMMIT");
+    read_reg(ADDR_ID, "back_to_back ID after an error");
+    apb_check(1'b1, ADDR_READBACK, 32'h0000_0005, 4'h1, "back_to_back READBACK of an empty entry");
+    write_reg(ADDR_CTRL, 32'h1, "back_to_back CTRL after an error");
+    apb_check(1'b0, 12'h0FC, '0, 4'h0, "back_to_back unmapped read");
+    read_reg(ADDR_CTRL, "back_to_back CTRL after an error");
+    apb_check(1'b1, ADDR_ID, 32'h0, 4'hF, "back_to_back write to ID");
+    read_reg(ADDR_PROG_VALID, "back_to_back PROG_VALID after an error");
+    check(idle_cycles == idle_before,
+          $sformatf("back_to_back: %0d idle bus cycles in the directed run",
+                    idle_cycles - idle_before));
+
+    // Random write and read pairs on one address
+    for (int i = 0; i < 600; i++) begin
+      slot = $urandom % NUM_SLOTS;
+      case ($urandom % 6)
+        0: addr = ADDR_CTRL;
+        1: addr = ADDR_MAX_LEN;
+        2: addr = ADDR_ERR_STATUS;
+        3: addr = ADDR_STAGE_POLICY;
+        4: addr = ADDR_SWAP;
+        default: addr = ADDR_STAGE_SLOT + 12'(4 * slot);
+      endcase
+      value = ($urandom % 4 == 0) ? ($urandom & 32'h0000_007F) : $urandom;
+      apb_check(1'b1, addr, value, 4'($urandom), "back_to_back random write", 1'($urandom),
+                random_frame_event(), 1'($urandom));
+      apb_check(1'b0, (addr == ADDR_SWAP) ? ADDR_STATUS : addr, '0, 4'h0,
+                "back_to_back random read", 1'($urandom), random_frame_event(), 1'($urandom));
+    end
+    check(idle_cycles == idle_before,
+          $sformatf("back_to_back: %0d idle bus cycles", idle_cycles - idle_before));
+    check_outputs("back_to_back final");
+    check_table_ports("back_to_back");
+    $display("test back_to_back: done");
+  endtask
+
   // Watchdog
   initial begin
     #50ms;
@@ -1180,6 +1312,7 @@ module tb_apb;
     failed = 0;
     write_cycles = 0;
     read_cycles = 0;
+    idle_cycles = 0;
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
@@ -1209,6 +1342,7 @@ module tb_apb;
     test_same_cycle();
     test_reset_mid_command();
     test_random();
+    test_back_to_back();
 
 
     $display("%0d passed, %0d failed", passed, failed);
