@@ -72,6 +72,8 @@ synth:
 	GDP_NETLIST=$(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v \
 	GDP_SDC=syn/constraint.sdc sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
 	@grep -q "^wns" $(BUILD)/synth/sta.log || { echo "synth: no timing summary"; exit 1; }
+	@grep -q "^sta: no port-to-port path" $(BUILD)/synth/sta.log || \
+	  { echo "synth: port-to-port check failed or did not run"; exit 1; }
 
 # Run the planted faults
 mutants:

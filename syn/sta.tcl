@@ -7,6 +7,35 @@ read_verilog $::env(GDP_NETLIST)
 link_design gdp_top
 read_sdc $::env(GDP_SDC)
 
+# Name the start and end of every path found, at once, because the next search frees them
+proc port_paths {from to} {
+  set names {}
+  foreach path [find_timing_paths -from $from -to $to -unconstrained -group_path_count 1000 \
+                  -endpoint_path_count 1] {
+    lappend names "[get_full_name [get_property $path startpoint]] ->\
+      [get_full_name [get_property $path endpoint]]"
+  }
+  return $names
+}
+
+# Check that no input reaches an output but the reset of the four handshakes, before the
+# reset is falsed below
+set handshakes [get_ports -quiet {o_phv_ready o_s_tready o_pready o_m_tvalid}]
+set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
+set other_outputs [delete_from_list [all_outputs] $handshakes]
+set through [concat [port_paths $data_inputs [all_outputs]] \
+               [port_paths [get_ports i_rst_n] $other_outputs]]
+
+puts "sta: paths from input to output ports"
+foreach name $through {
+  puts "port to port: $name"
+}
+if {[llength $through] == 0} {
+  puts "sta: no port-to-port path besides the reset of the handshakes"
+} else {
+  puts "sta: [llength $through] outputs reached from an input port"
+}
+
 # Time data pins only, because the reset net is unbuffered before placement
 set_false_path -from [get_ports i_rst_n]
 
