@@ -101,6 +101,18 @@ than about 19,000 multiplexers. The crossbar's X1 and X2 registers have gates of
 their own on their load enables. Every clock gate takes ``i_test_enable``, so a
 scan shift clocks the gated registers whatever their functional enable.
 
+A gate goes only where it saves area on a group of 64 flops or more that share
+one load enable. The program capture register, the APB staging buffer and the
+register file do not meet that rule and keep their enable multiplexers. The
+capture register loads from the multiplexer that already selects ``o_prog``
+(the array word in the cycle after a packet read, the held word after it), so
+a gate would remove no cell. APB writes the staging buffer one byte lane of one
+slot at a time, and READBACK loads it whole. No group of 64 flops shares a
+load enable, and a gate over a larger group would still need a hold
+multiplexer on every flop that the write leaves alone. In the asap7 build the
+register file is 16 ``fakeregfile_32x46`` tiles that hold their own data, and
+its behavioural path is not synthesized.
+
 Flow control
 ------------
 
@@ -119,6 +131,12 @@ input packet and drops its ``floor(P/64)`` leading beats before the skid, so the
 merger always starts a packet at the beat that holds byte P. With H at least P,
 output beat k needs input beats up to k only, so the merger consumes at most
 one input beat per output beat and the output never idles.
+
+The APB read data, ready and error are registers. They are loaded in the setup
+phase of each transfer and at the end of each COMMIT or READBACK wait, so no
+APB input reaches an APB output. ``make synth`` fails when any path from an
+input port to an output port is found, other than the reset gating of the four
+handshakes.
 
 Changes from the original plan
 ------------------------------
