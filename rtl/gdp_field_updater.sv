@@ -39,6 +39,79 @@ module gdp_field_updater
   typedef logic [PHV_WORDS-1:0] word_mask_t;
   typedef logic [WORD_W-1:0] word_t;
 
+  // Header words and checksum inputs carried down the stages
+  typedef struct packed {
+    logic [NUM_IP4-1:0][WORD_ADDR_W-1:0] ip4_word;
+    word_t [NUM_IP4-1:0]                 ip4_len_old;
+    logic [WORD_ADDR_W-1:0]              udp_word;
+    word_t                               udp_len_old;
+    logic                                ph_ipv6;
+    logic                                tunnel;
+    word_t                               csum_base;
+    logic                                c_zero;
+  } packet_t;
+
+  // Updates that apply to the emitted headers
+  typedef struct packed {
+    logic [NUM_IP4-1:0] ip4_len;
+    logic [NUM_IP4-1:0] ip4_csum;
+    logic               udp_len;
+    logic               udp_csum;
+  } apply_t;
+
+  // Stage registers
+  typedef struct packed {
+    word_mask_t [NUM_IP4-1:0]       ip4_mask;
+    word_mask_t                     ph_mask;
+    word_mask_t                     region_mask;
+    logic [NUM_IP4-1:0][SLOT_W-1:0] ip4_slot;
+    logic [NUM_IP4-1:0]             ip4_len_bit;
+    logic [NUM_IP4-1:0]             ip4_csum_bit;
+    logic [NUM_IP4-1:0]             ip4_above_udp;
+    logic [SLOT_W-1:0]              udp_slot;
+    logic [SLOT_W-1:0]              ph_slot;
+    logic                           udp_len_bit;
+    logic                           udp_csum_bit;
+    packet_t                        packet;
+  } stage2_t;
+
+  typedef struct packed {
+    word_t [NUM_IP4-1:0][TREE_ROWS-1:0] ip4_rows;
+    word_t [TREE_ROWS-1:0]              udp_rows;
+    apply_t                             apply;
+    logic [NUM_IP4-1:0]                 ip4_in_region;
+    packet_t                            packet;
+  } stage3_t;
+
+  typedef struct packed {
+    word_t [NUM_IP4-1:0] ip4_sum;
+    word_t               udp_sum;
+    apply_t              apply;
+    logic [NUM_IP4-1:0]  ip4_in_region;
+    packet_t             packet;
+  } stage4_t;
+
+  typedef struct packed {
+    word_t [NUM_IP4-1:0]                 ip4_sum;
+    word_t [NUM_IP4-1:0]                 ip4_len_emit;
+    logic [NUM_IP4-1:0]                  ip4_len_only;
+    word_t                               udp_len_emit;
+    apply_t                              apply;
+    logic [NUM_IP4-1:0][WORD_ADDR_W-1:0] ip4_word;
+    logic [WORD_ADDR_W-1:0]              udp_word;
+    logic                                ph_ipv6;
+    logic                                tunnel;
+    logic                                c_zero;
+    word_t                               partial;
+    logic                                len_wrap;
+  } stage5_t;
+
+  typedef struct packed {
+    patch_t [NUM_PATCHES-1:0] patch;
+    logic                     udp_zero;
+    logic                     len_wrap;
+  } stage6_t;
+
   // Decode a word address, giving no bit past the PHV
   function automatic word_mask_t word_onehot(input logic [END_W-1:0] word);
     return word_mask_t'(1) << word;
@@ -78,146 +151,86 @@ module gdp_field_updater
   endfunction
 
   // Gated stage clock
-  logic                                           stage_clk;
+  logic                                         stage_clk;
 
   // Program fields
-  policy_t                                        policy;
-  slot_t       [  NUM_SLOTS-1:0]                  slots;
-  logic        [    NUM_IP4-1:0][     SLOT_W-1:0] ip4_slot;
-  logic        [    NUM_IP4-1:0]                  ip4_len_bit;
-  logic        [    NUM_IP4-1:0]                  ip4_csum_bit;
+  policy_t                                      policy;
+  slot_t       [  NUM_SLOTS-1:0]                slots;
+  logic        [    NUM_IP4-1:0][   SLOT_W-1:0] ip4_slot;
+  logic        [    NUM_IP4-1:0]                ip4_len_bit;
+  logic        [    NUM_IP4-1:0]                ip4_csum_bit;
 
   // Stage 1
-  word_t       [  PHV_WORDS-1:0]                  word_p1;
-  logic        [  NUM_SLOTS-1:0]                  live_p1;
-  logic        [  NUM_SLOTS-1:0]                  region_slot_p1;
-  word_mask_t                                     start_mark_p1;
-  word_mask_t                                     end_mark_p1;
-  word_mask_t                                     region_skip_p1;
-  word_mask_t                                     region_mask_p1;
-  word_mask_t                                     ph_mask_p1;
-  word_mask_t  [    NUM_IP4-1:0]                  ip4_mask_p1;
-  logic        [    NUM_IP4-1:0][      END_W-1:0] ip4_start_p1;
-  logic        [    NUM_IP4-1:0][      END_W-1:0] ip4_end_p1;
-  logic        [    NUM_IP4-1:0]                  ip4_above_udp_p1;
-  word_t       [    NUM_IP4-1:0]                  ip4_len_old_p1;
-  logic        [      END_W-1:0]                  udp_start_p1;
-  logic        [      END_W-1:0]                  ph_first_p1;
-  logic        [      END_W-1:0]                  ph_last_p1;
-  word_t                                          udp_len_old_p1;
-  word_t                                          csum_base_p1;
+  word_t       [  PHV_WORDS-1:0]                word_p1;
+  logic        [  NUM_SLOTS-1:0]                live_p1;
+  logic        [  NUM_SLOTS-1:0]                region_slot_p1;
+  word_mask_t                                   start_mark_p1;
+  word_mask_t                                   end_mark_p1;
+  word_mask_t                                   region_skip_p1;
+  word_mask_t                                   region_mask_p1;
+  word_mask_t                                   ph_mask_p1;
+  word_mask_t  [    NUM_IP4-1:0]                ip4_mask_p1;
+  logic        [    NUM_IP4-1:0][    END_W-1:0] ip4_start_p1;
+  logic        [    NUM_IP4-1:0][    END_W-1:0] ip4_end_p1;
+  logic        [    NUM_IP4-1:0]                ip4_above_udp_p1;
+  word_t       [    NUM_IP4-1:0]                ip4_len_old_p1;
+  logic        [      END_W-1:0]                udp_start_p1;
+  logic        [      END_W-1:0]                ph_first_p1;
+  logic        [      END_W-1:0]                ph_last_p1;
+  word_t                                        udp_len_old_p1;
+  word_t                                        csum_base_p1;
 
   // Stage 2
-  word_t       [  PHV_WORDS-1:0]                  word_p2;
-  word_mask_t  [    NUM_IP4-1:0]                  ip4_mask_p2_r;
-  word_mask_t                                     ph_mask_p2_r;
-  word_mask_t                                     region_mask_p2_r;
-  logic        [    NUM_IP4-1:0][     SLOT_W-1:0] ip4_slot_p2_r;
-  logic        [    NUM_IP4-1:0]                  ip4_len_bit_p2_r;
-  logic        [    NUM_IP4-1:0]                  ip4_csum_bit_p2_r;
-  logic        [    NUM_IP4-1:0]                  ip4_above_udp_p2_r;
-  logic        [    NUM_IP4-1:0][WORD_ADDR_W-1:0] ip4_word_p2_r;
-  word_t       [    NUM_IP4-1:0]                  ip4_len_old_p2_r;
-  logic        [     SLOT_W-1:0]                  udp_slot_p2_r;
-  logic        [     SLOT_W-1:0]                  ph_slot_p2_r;
-  logic                                           udp_len_bit_p2_r;
-  logic                                           udp_csum_bit_p2_r;
-  logic        [WORD_ADDR_W-1:0]                  udp_word_p2_r;
-  word_t                                          udp_len_old_p2_r;
-  logic                                           ph_ipv6_p2_r;
-  logic                                           tunnel_p2_r;
-  word_t                                          csum_base_p2_r;
-  logic                                           c_zero_p2_r;
-  word_t       [  PHV_WORDS-1:0]                  udp_word_weighted_p2;
-  word_mask_t                                     udp_word_mask_p2;
-  word_t       [    NUM_IP4-1:0][  TREE_ROWS-1:0] ip4_rows_p2;
-  word_t       [  TREE_ROWS-1:0]                  udp_rows_p2;
-  logic        [    NUM_IP4-1:0]                  ip4_len_apply_p2;
-  logic        [    NUM_IP4-1:0]                  ip4_csum_apply_p2;
-  logic        [    NUM_IP4-1:0]                  ip4_in_region_p2;
-  logic                                           udp_len_apply_p2;
-  logic                                           udp_csum_apply_p2;
+  stage2_t                                      stage2_nxt;
+  stage2_t                                      stage2_r;
+  word_t       [  PHV_WORDS-1:0]                word_p2;
+  word_t       [  PHV_WORDS-1:0]                udp_word_weighted_p2;
+  word_mask_t                                   udp_word_mask_p2;
+  word_t       [    NUM_IP4-1:0][TREE_ROWS-1:0] ip4_rows_p2;
+  word_t       [  TREE_ROWS-1:0]                udp_rows_p2;
+  apply_t                                       apply_p2;
+  logic        [    NUM_IP4-1:0]                ip4_in_region_p2;
 
   // Stage 3
-  word_t       [    NUM_IP4-1:0][  TREE_ROWS-1:0] ip4_rows_p3_r;
-  word_t       [  TREE_ROWS-1:0]                  udp_rows_p3_r;
-  logic        [    NUM_IP4-1:0]                  ip4_len_apply_p3_r;
-  logic        [    NUM_IP4-1:0]                  ip4_csum_apply_p3_r;
-  logic        [    NUM_IP4-1:0]                  ip4_in_region_p3_r;
-  logic        [    NUM_IP4-1:0][WORD_ADDR_W-1:0] ip4_word_p3_r;
-  word_t       [    NUM_IP4-1:0]                  ip4_len_old_p3_r;
-  logic                                           udp_len_apply_p3_r;
-  logic                                           udp_csum_apply_p3_r;
-  logic        [WORD_ADDR_W-1:0]                  udp_word_p3_r;
-  word_t                                          udp_len_old_p3_r;
-  logic                                           ph_ipv6_p3_r;
-  logic                                           tunnel_p3_r;
-  word_t                                          csum_base_p3_r;
-  logic                                           c_zero_p3_r;
-  word_t       [    NUM_IP4-1:0][            1:0] ip4_pair_p3;
-  word_t       [            1:0]                  udp_pair_p3;
-  word_t       [    NUM_IP4-1:0]                  ip4_sum_p3;
-  word_t                                          udp_sum_p3;
+  stage3_t                                      stage3_nxt;
+  stage3_t                                      stage3_r;
+  word_t       [    NUM_IP4-1:0][          1:0] ip4_pair_p3;
+  word_t       [            1:0]                udp_pair_p3;
+  word_t       [    NUM_IP4-1:0]                ip4_sum_p3;
+  word_t                                        udp_sum_p3;
 
   // Stage 4
-  word_t       [    NUM_IP4-1:0]                  ip4_sum_p4_r;
-  word_t                                          udp_sum_p4_r;
-  logic        [    NUM_IP4-1:0]                  ip4_len_apply_p4_r;
-  logic        [    NUM_IP4-1:0]                  ip4_csum_apply_p4_r;
-  logic        [    NUM_IP4-1:0]                  ip4_in_region_p4_r;
-  logic        [    NUM_IP4-1:0][WORD_ADDR_W-1:0] ip4_word_p4_r;
-  word_t       [    NUM_IP4-1:0]                  ip4_len_old_p4_r;
-  logic                                           udp_len_apply_p4_r;
-  logic                                           udp_csum_apply_p4_r;
-  logic        [WORD_ADDR_W-1:0]                  udp_word_p4_r;
-  word_t                                          udp_len_old_p4_r;
-  logic                                           ph_ipv6_p4_r;
-  logic                                           tunnel_p4_r;
-  word_t                                          csum_base_p4_r;
-  logic                                           c_zero_p4_r;
-  logic signed [    NUM_IP4-1:0][  LEN_SUM_W-1:0] ip4_len_sum_p4;
-  logic signed [  LEN_SUM_W-1:0]                  udp_len_sum_p4;
-  word_t       [    NUM_IP4-1:0]                  ip4_len_emit_p4;
-  word_t                                          udp_len_emit_p4;
-  logic        [    NUM_IP4-1:0]                  ip4_len_only_p4;
-  logic                                           len_wrap_p4;
-  word_t       [            6:0]                  partial_word_p4;
-  logic        [            6:0]                  partial_mask_p4;
-  word_t       [            1:0]                  partial_pair_p4;
-  word_t                                          partial_p4;
+  stage4_t                                      stage4_nxt;
+  stage4_t                                      stage4_r;
+  logic signed [    NUM_IP4-1:0][LEN_SUM_W-1:0] ip4_len_sum_p4;
+  logic signed [  LEN_SUM_W-1:0]                udp_len_sum_p4;
+  word_t       [    NUM_IP4-1:0]                ip4_len_emit_p4;
+  word_t                                        udp_len_emit_p4;
+  logic        [    NUM_IP4-1:0]                ip4_len_only_p4;
+  logic                                         len_wrap_p4;
+  word_t       [            6:0]                partial_word_p4;
+  logic        [            6:0]                partial_mask_p4;
+  word_t       [            1:0]                partial_pair_p4;
+  word_t                                        partial_p4;
 
   // Stage 5
-  word_t       [    NUM_IP4-1:0]                  ip4_sum_p5_r;
-  word_t       [    NUM_IP4-1:0]                  ip4_len_emit_p5_r;
-  logic        [    NUM_IP4-1:0]                  ip4_len_apply_p5_r;
-  logic        [    NUM_IP4-1:0]                  ip4_csum_apply_p5_r;
-  logic        [    NUM_IP4-1:0]                  ip4_len_only_p5_r;
-  logic        [    NUM_IP4-1:0][WORD_ADDR_W-1:0] ip4_word_p5_r;
-  word_t                                          udp_len_emit_p5_r;
-  logic                                           udp_len_apply_p5_r;
-  logic                                           udp_csum_apply_p5_r;
-  logic        [WORD_ADDR_W-1:0]                  udp_word_p5_r;
-  logic                                           ph_ipv6_p5_r;
-  logic                                           tunnel_p5_r;
-  logic                                           c_zero_p5_r;
-  word_t                                          partial_p5_r;
-  logic                                           len_wrap_p5_r;
-  word_t       [    NUM_IP4-1:0]                  ip4_csum_p5;
-  word_t       [            3:0]                  final_word_p5;
-  logic        [            3:0]                  final_mask_p5;
-  word_t       [            1:0]                  final_pair_p5;
-  word_t                                          udp_csum_computed_p5;
-  word_t                                          udp_csum_p5;
-  logic                                           udp_zero_p5;
-  patch_t      [NUM_PATCHES-1:0]                  patch_p5;
+  stage5_t                                      stage5_nxt;
+  stage5_t                                      stage5_r;
+  word_t       [    NUM_IP4-1:0]                ip4_csum_p5;
+  word_t       [            3:0]                final_word_p5;
+  logic        [            3:0]                final_mask_p5;
+  word_t       [            1:0]                final_pair_p5;
+  word_t                                        udp_csum_computed_p5;
+  word_t                                        udp_csum_p5;
+  logic                                         udp_zero_p5;
+  patch_t      [NUM_PATCHES-1:0]                patch_p5;
 
   // Stage 6
-  patch_t      [NUM_PATCHES-1:0]                  patch_p6_r;
-  logic                                           udp_zero_p6_r;
-  logic                                           len_wrap_p6_r;
+  stage6_t                                      stage6_nxt;
+  stage6_t                                      stage6_r;
 
   // Fields the updater never needs
-  logic                                           unused_fields;
+  logic                                         unused_fields;
 
   assign policy          = i_prog.policy;
   assign slots           = i_prog.slots;
@@ -313,52 +326,57 @@ module gdp_field_updater
   // Fold the received checksum and covered sum
   assign csum_base_p1 = ones_add(~i_meta.l4_csum, ~i_meta.l4_sum);
 
-  always_ff @(posedge stage_clk) begin
-    ip4_mask_p2_r      <= ip4_mask_p1;
-    ph_mask_p2_r       <= ph_mask_p1;
-    region_mask_p2_r   <= region_mask_p1;
-    ip4_slot_p2_r      <= ip4_slot;
-    ip4_len_bit_p2_r   <= ip4_len_bit;
-    ip4_csum_bit_p2_r  <= ip4_csum_bit;
-    ip4_above_udp_p2_r <= ip4_above_udp_p1;
-    ip4_len_old_p2_r   <= ip4_len_old_p1;
-    udp_slot_p2_r      <= policy.udp_slot;
-    ph_slot_p2_r       <= policy.ph_slot;
-    udp_len_bit_p2_r   <= policy.udp_len;
-    udp_csum_bit_p2_r  <= policy.udp_csum;
-    udp_word_p2_r      <= udp_start_p1[WORD_ADDR_W-1:0];
-    udp_len_old_p2_r   <= udp_len_old_p1;
-    ph_ipv6_p2_r       <= policy.ph_ipv6;
-    tunnel_p2_r        <= policy.tunnel;
-    csum_base_p2_r     <= csum_base_p1;
-    c_zero_p2_r        <= (i_meta.l4_csum == '0);
+  // Load stage 2
+  always_comb begin
+    stage2_nxt.ip4_mask = ip4_mask_p1;
+    stage2_nxt.ph_mask = ph_mask_p1;
+    stage2_nxt.region_mask = region_mask_p1;
+    stage2_nxt.ip4_slot = ip4_slot;
+    stage2_nxt.ip4_len_bit = ip4_len_bit;
+    stage2_nxt.ip4_csum_bit = ip4_csum_bit;
+    stage2_nxt.ip4_above_udp = ip4_above_udp_p1;
+    stage2_nxt.udp_slot = policy.udp_slot;
+    stage2_nxt.ph_slot = policy.ph_slot;
+    stage2_nxt.udp_len_bit = policy.udp_len;
+    stage2_nxt.udp_csum_bit = policy.udp_csum;
     for (int unsigned k = 0; k < NUM_IP4; k++) begin
-      ip4_word_p2_r[k] <= ip4_start_p1[k][WORD_ADDR_W-1:0];
+      stage2_nxt.packet.ip4_word[k] = ip4_start_p1[k][WORD_ADDR_W-1:0];
     end
+    stage2_nxt.packet.ip4_len_old = ip4_len_old_p1;
+    stage2_nxt.packet.udp_word = udp_start_p1[WORD_ADDR_W-1:0];
+    stage2_nxt.packet.udp_len_old = udp_len_old_p1;
+    stage2_nxt.packet.ph_ipv6 = policy.ph_ipv6;
+    stage2_nxt.packet.tunnel = policy.tunnel;
+    stage2_nxt.packet.csum_base = csum_base_p1;
+    stage2_nxt.packet.c_zero = (i_meta.l4_csum == '0);
+  end
+
+  always_ff @(posedge stage_clk) begin
+    stage2_r <= stage2_nxt;
   end
 
   // Decide which updates apply
   always_comb begin
     for (int unsigned k = 0; k < NUM_IP4; k++) begin
-      ip4_len_apply_p2[k]  = i_emitted_p2[ip4_slot_p2_r[k]] & ip4_len_bit_p2_r[k];
-      ip4_csum_apply_p2[k] = i_emitted_p2[ip4_slot_p2_r[k]] & ip4_csum_bit_p2_r[k];
-      ip4_in_region_p2[k]  = i_emitted_p2[ip4_slot_p2_r[k]] & ip4_above_udp_p2_r[k];
+      apply_p2.ip4_len[k]  = i_emitted_p2[stage2_r.ip4_slot[k]] & stage2_r.ip4_len_bit[k];
+      apply_p2.ip4_csum[k] = i_emitted_p2[stage2_r.ip4_slot[k]] & stage2_r.ip4_csum_bit[k];
+      ip4_in_region_p2[k]  = i_emitted_p2[stage2_r.ip4_slot[k]] & stage2_r.ip4_above_udp[k];
     end
-    udp_len_apply_p2 = i_emitted_p2[udp_slot_p2_r] & udp_len_bit_p2_r;
-    udp_csum_apply_p2 = i_emitted_p2[udp_slot_p2_r] & i_emitted_p2[ph_slot_p2_r]
-        & udp_csum_bit_p2_r;
+    apply_p2.udp_len = i_emitted_p2[stage2_r.udp_slot] & stage2_r.udp_len_bit;
+    apply_p2.udp_csum = i_emitted_p2[stage2_r.udp_slot] & i_emitted_p2[stage2_r.ph_slot]
+        & stage2_r.udp_csum_bit;
   end
 
   // Count pseudo-header words that also sit in a covered slot twice
   always_comb begin
     for (int unsigned w = 0; w < PHV_WORDS; w++) begin
-      if (ph_mask_p2_r[w] && region_mask_p2_r[w]) begin
+      if (stage2_r.ph_mask[w] && stage2_r.region_mask[w]) begin
         udp_word_weighted_p2[w] = rotate_left(word_p2[w]);
       end else begin
         udp_word_weighted_p2[w] = word_p2[w];
       end
     end
-    udp_word_mask_p2 = ph_mask_p2_r | region_mask_p2_r;
+    udp_word_mask_p2 = stage2_r.ph_mask | stage2_r.region_mask;
   end
 
   // Compress the three masked sums
@@ -369,7 +387,7 @@ module gdp_field_updater
         .WORD_W (WORD_W)
     ) u_ip4_sum (
         .i_word(word_p2),
-        .i_mask(ip4_mask_p2_r[k]),
+        .i_mask(stage2_r.ip4_mask[k]),
         .o_row (ip4_rows_p2[k])
     );
   end
@@ -384,22 +402,17 @@ module gdp_field_updater
       .o_row (udp_rows_p2)
   );
 
+  // Load stage 3
+  always_comb begin
+    stage3_nxt.ip4_rows = ip4_rows_p2;
+    stage3_nxt.udp_rows = udp_rows_p2;
+    stage3_nxt.apply = apply_p2;
+    stage3_nxt.ip4_in_region = ip4_in_region_p2;
+    stage3_nxt.packet = stage2_r.packet;
+  end
+
   always_ff @(posedge stage_clk) begin
-    ip4_rows_p3_r       <= ip4_rows_p2;
-    udp_rows_p3_r       <= udp_rows_p2;
-    ip4_len_apply_p3_r  <= ip4_len_apply_p2;
-    ip4_csum_apply_p3_r <= ip4_csum_apply_p2;
-    ip4_in_region_p3_r  <= ip4_in_region_p2;
-    ip4_word_p3_r       <= ip4_word_p2_r;
-    ip4_len_old_p3_r    <= ip4_len_old_p2_r;
-    udp_len_apply_p3_r  <= udp_len_apply_p2;
-    udp_csum_apply_p3_r <= udp_csum_apply_p2;
-    udp_word_p3_r       <= udp_word_p2_r;
-    udp_len_old_p3_r    <= udp_len_old_p2_r;
-    ph_ipv6_p3_r        <= ph_ipv6_p2_r;
-    tunnel_p3_r         <= tunnel_p2_r;
-    csum_base_p3_r      <= csum_base_p2_r;
-    c_zero_p3_r         <= c_zero_p2_r;
+    stage3_r <= stage3_nxt;
   end
 
   // Finish the sums with an end-around carry add
@@ -409,7 +422,7 @@ module gdp_field_updater
         .NUM_OUT(2),
         .WORD_W (WORD_W)
     ) u_ip4_pair (
-        .i_word(ip4_rows_p3_r[k]),
+        .i_word(stage3_r.ip4_rows[k]),
         .i_mask('1),
         .o_row (ip4_pair_p3[k])
     );
@@ -422,52 +435,51 @@ module gdp_field_updater
       .NUM_OUT(2),
       .WORD_W (WORD_W)
   ) u_udp_pair (
-      .i_word(udp_rows_p3_r),
+      .i_word(stage3_r.udp_rows),
       .i_mask('1),
       .o_row (udp_pair_p3)
   );
 
   assign udp_sum_p3 = ones_add(udp_pair_p3[0], udp_pair_p3[1]);
 
+  // Load stage 4
+  always_comb begin
+    stage4_nxt.ip4_sum = ip4_sum_p3;
+    stage4_nxt.udp_sum = udp_sum_p3;
+    stage4_nxt.apply = stage3_r.apply;
+    stage4_nxt.ip4_in_region = stage3_r.ip4_in_region;
+    stage4_nxt.packet = stage3_r.packet;
+  end
+
   always_ff @(posedge stage_clk) begin
-    ip4_sum_p4_r        <= ip4_sum_p3;
-    udp_sum_p4_r        <= udp_sum_p3;
-    ip4_len_apply_p4_r  <= ip4_len_apply_p3_r;
-    ip4_csum_apply_p4_r <= ip4_csum_apply_p3_r;
-    ip4_in_region_p4_r  <= ip4_in_region_p3_r;
-    ip4_word_p4_r       <= ip4_word_p3_r;
-    ip4_len_old_p4_r    <= ip4_len_old_p3_r;
-    udp_len_apply_p4_r  <= udp_len_apply_p3_r;
-    udp_csum_apply_p4_r <= udp_csum_apply_p3_r;
-    udp_word_p4_r       <= udp_word_p3_r;
-    udp_len_old_p4_r    <= udp_len_old_p3_r;
-    ph_ipv6_p4_r        <= ph_ipv6_p3_r;
-    tunnel_p4_r         <= tunnel_p3_r;
-    csum_base_p4_r      <= csum_base_p3_r;
-    c_zero_p4_r         <= c_zero_p3_r;
+    stage4_r <= stage4_nxt;
   end
 
   // Add the growth to the old lengths
-  assign ip4_len_sum_p4[0] = $signed({2'b00, ip4_len_old_p4_r[0]}) + LEN_SUM_W'(i_growth_ip4a);
-  assign ip4_len_sum_p4[1] = $signed({2'b00, ip4_len_old_p4_r[1]}) + LEN_SUM_W'(i_growth_ip4b);
-  assign udp_len_sum_p4 = $signed({2'b00, udp_len_old_p4_r}) + LEN_SUM_W'(i_growth_udp);
+  always_comb begin
+    ip4_len_sum_p4[0] = $signed({2'b00, stage4_r.packet.ip4_len_old[0]}) +
+        LEN_SUM_W'(i_growth_ip4a);
+    ip4_len_sum_p4[1] = $signed({2'b00, stage4_r.packet.ip4_len_old[1]}) +
+        LEN_SUM_W'(i_growth_ip4b);
+    udp_len_sum_p4 = $signed({2'b00, stage4_r.packet.udp_len_old}) + LEN_SUM_W'(i_growth_udp);
+  end
 
   // Pick the emitted lengths and flag a wrap
   always_comb begin
     len_wrap_p4 = 1'b0;
     for (int unsigned k = 0; k < NUM_IP4; k++) begin
-      if (ip4_len_apply_p4_r[k]) begin
+      if (stage4_r.apply.ip4_len[k]) begin
         ip4_len_emit_p4[k] = ip4_len_sum_p4[k][WORD_W-1:0];
         len_wrap_p4 = len_wrap_p4 | (ip4_len_sum_p4[k][LEN_SUM_W-1:WORD_W] != '0);
       end else begin
-        ip4_len_emit_p4[k] = ip4_len_old_p4_r[k];
+        ip4_len_emit_p4[k] = stage4_r.packet.ip4_len_old[k];
       end
     end
-    if (udp_len_apply_p4_r) begin
+    if (stage4_r.apply.udp_len) begin
       udp_len_emit_p4 = udp_len_sum_p4[WORD_W-1:0];
       len_wrap_p4 = len_wrap_p4 | (udp_len_sum_p4[LEN_SUM_W-1:WORD_W] != '0);
     end else begin
-      udp_len_emit_p4 = udp_len_old_p4_r;
+      udp_len_emit_p4 = stage4_r.packet.udp_len_old;
     end
   end
 
@@ -476,17 +488,18 @@ module gdp_field_updater
   // checksum together add the complement of the rest of the header. With only CSUM set, the
   // old length stays in the sum and the new checksum adds the complement of both.
   always_comb begin
-    partial_word_p4[0]   = csum_base_p4_r;
-    partial_word_p4[1]   = udp_sum_p4_r;
+    partial_word_p4[0]   = stage4_r.packet.csum_base;
+    partial_word_p4[1]   = stage4_r.udp_sum;
     partial_word_p4[2]   = UDP_PROTOCOL;
     partial_mask_p4[2:0] = 3'b111;
     for (int unsigned k = 0; k < NUM_IP4; k++) begin
-      partial_word_p4[3+2*k] = ~ip4_sum_p4_r[k];
-      partial_word_p4[4+2*k] = ~ip4_len_old_p4_r[k];
-      partial_mask_p4[3+2*k] = ip4_in_region_p4_r[k] & ip4_csum_apply_p4_r[k];
-      partial_mask_p4[4+2*k] = ip4_in_region_p4_r[k] & ip4_csum_apply_p4_r[k]
-          & ~ip4_len_apply_p4_r[k];
-      ip4_len_only_p4[k] = ip4_in_region_p4_r[k] & ip4_len_apply_p4_r[k] & ~ip4_csum_apply_p4_r[k];
+      partial_word_p4[3+2*k] = ~stage4_r.ip4_sum[k];
+      partial_word_p4[4+2*k] = ~stage4_r.packet.ip4_len_old[k];
+      partial_mask_p4[3+2*k] = stage4_r.ip4_in_region[k] & stage4_r.apply.ip4_csum[k];
+      partial_mask_p4[4+2*k] = stage4_r.ip4_in_region[k] & stage4_r.apply.ip4_csum[k]
+          & ~stage4_r.apply.ip4_len[k];
+      ip4_len_only_p4[k] = stage4_r.ip4_in_region[k] & stage4_r.apply.ip4_len[k]
+          & ~stage4_r.apply.ip4_csum[k];
     end
   end
 
@@ -502,38 +515,40 @@ module gdp_field_updater
 
   assign partial_p4 = ones_add(partial_pair_p4[0], partial_pair_p4[1]);
 
+  // Load stage 5
+  always_comb begin
+    stage5_nxt.ip4_sum = stage4_r.ip4_sum;
+    stage5_nxt.ip4_len_emit = ip4_len_emit_p4;
+    stage5_nxt.ip4_len_only = ip4_len_only_p4;
+    stage5_nxt.udp_len_emit = udp_len_emit_p4;
+    stage5_nxt.apply = stage4_r.apply;
+    stage5_nxt.ip4_word = stage4_r.packet.ip4_word;
+    stage5_nxt.udp_word = stage4_r.packet.udp_word;
+    stage5_nxt.ph_ipv6 = stage4_r.packet.ph_ipv6;
+    stage5_nxt.tunnel = stage4_r.packet.tunnel;
+    stage5_nxt.c_zero = stage4_r.packet.c_zero;
+    stage5_nxt.partial = partial_p4;
+    stage5_nxt.len_wrap = len_wrap_p4;
+  end
+
   always_ff @(posedge stage_clk) begin
-    ip4_sum_p5_r        <= ip4_sum_p4_r;
-    ip4_len_emit_p5_r   <= ip4_len_emit_p4;
-    ip4_len_apply_p5_r  <= ip4_len_apply_p4_r;
-    ip4_csum_apply_p5_r <= ip4_csum_apply_p4_r;
-    ip4_len_only_p5_r   <= ip4_len_only_p4;
-    ip4_word_p5_r       <= ip4_word_p4_r;
-    udp_len_emit_p5_r   <= udp_len_emit_p4;
-    udp_len_apply_p5_r  <= udp_len_apply_p4_r;
-    udp_csum_apply_p5_r <= udp_csum_apply_p4_r;
-    udp_word_p5_r       <= udp_word_p4_r;
-    ph_ipv6_p5_r        <= ph_ipv6_p4_r;
-    tunnel_p5_r         <= tunnel_p4_r;
-    c_zero_p5_r         <= c_zero_p4_r;
-    partial_p5_r        <= partial_p4;
-    len_wrap_p5_r       <= len_wrap_p4;
+    stage5_r <= stage5_nxt;
   end
 
   // Compute the IPv4 header checksums
   always_comb begin
     for (int unsigned k = 0; k < NUM_IP4; k++) begin
-      ip4_csum_p5[k] = ~ones_add(ip4_sum_p5_r[k], ip4_len_emit_p5_r[k]);
+      ip4_csum_p5[k] = ~ones_add(stage5_r.ip4_sum[k], stage5_r.ip4_len_emit[k]);
     end
   end
 
   // Add the UDP length twice, once for the pseudo-header and once for the header
   always_comb begin
-    final_word_p5[0] = partial_p5_r;
-    final_word_p5[1] = rotate_left(udp_len_emit_p5_r);
-    final_word_p5[2] = ip4_len_emit_p5_r[0];
-    final_word_p5[3] = ip4_len_emit_p5_r[1];
-    final_mask_p5 = {ip4_len_only_p5_r, 2'b11};
+    final_word_p5[0] = stage5_r.partial;
+    final_word_p5[1] = rotate_left(stage5_r.udp_len_emit);
+    final_word_p5[2] = stage5_r.ip4_len_emit[0];
+    final_word_p5[3] = stage5_r.ip4_len_emit[1];
+    final_mask_p5 = {stage5_r.ip4_len_only, 2'b11};
   end
 
   gdp_masked_sum #(
@@ -551,10 +566,10 @@ module gdp_field_updater
   // Apply the zero rules
   always_comb begin
     udp_zero_p5 = 1'b0;
-    if (c_zero_p5_r) begin
-      if (ph_ipv6_p5_r && !tunnel_p5_r) begin
+    if (stage5_r.c_zero) begin
+      if (stage5_r.ph_ipv6 && !stage5_r.tunnel) begin
         udp_csum_p5 = 16'hFFFF;
-        udp_zero_p5 = udp_csum_apply_p5_r;
+        udp_zero_p5 = stage5_r.apply.udp_csum;
       end else begin
         udp_csum_p5 = 16'h0000;
       end
@@ -567,40 +582,45 @@ module gdp_field_updater
 
   // Assemble the patches
   always_comb begin
-    patch_p5[PATCH_IP4A_LEN].en = ip4_len_apply_p5_r[0];
-    patch_p5[PATCH_IP4A_LEN].word = ip4_word_p5_r[0] + IP4_LEN_WORD;
-    patch_p5[PATCH_IP4A_LEN].value = ip4_len_emit_p5_r[0];
+    patch_p5[PATCH_IP4A_LEN].en = stage5_r.apply.ip4_len[0];
+    patch_p5[PATCH_IP4A_LEN].word = stage5_r.ip4_word[0] + IP4_LEN_WORD;
+    patch_p5[PATCH_IP4A_LEN].value = stage5_r.ip4_len_emit[0];
 
-    patch_p5[PATCH_IP4A_CSUM].en = ip4_csum_apply_p5_r[0];
-    patch_p5[PATCH_IP4A_CSUM].word = ip4_word_p5_r[0] + IP4_CSUM_WORD;
+    patch_p5[PATCH_IP4A_CSUM].en = stage5_r.apply.ip4_csum[0];
+    patch_p5[PATCH_IP4A_CSUM].word = stage5_r.ip4_word[0] + IP4_CSUM_WORD;
     patch_p5[PATCH_IP4A_CSUM].value = ip4_csum_p5[0];
 
-    patch_p5[PATCH_IP4B_LEN].en = ip4_len_apply_p5_r[1];
-    patch_p5[PATCH_IP4B_LEN].word = ip4_word_p5_r[1] + IP4_LEN_WORD;
-    patch_p5[PATCH_IP4B_LEN].value = ip4_len_emit_p5_r[1];
+    patch_p5[PATCH_IP4B_LEN].en = stage5_r.apply.ip4_len[1];
+    patch_p5[PATCH_IP4B_LEN].word = stage5_r.ip4_word[1] + IP4_LEN_WORD;
+    patch_p5[PATCH_IP4B_LEN].value = stage5_r.ip4_len_emit[1];
 
-    patch_p5[PATCH_IP4B_CSUM].en = ip4_csum_apply_p5_r[1];
-    patch_p5[PATCH_IP4B_CSUM].word = ip4_word_p5_r[1] + IP4_CSUM_WORD;
+    patch_p5[PATCH_IP4B_CSUM].en = stage5_r.apply.ip4_csum[1];
+    patch_p5[PATCH_IP4B_CSUM].word = stage5_r.ip4_word[1] + IP4_CSUM_WORD;
     patch_p5[PATCH_IP4B_CSUM].value = ip4_csum_p5[1];
 
-    patch_p5[PATCH_UDP_LEN].en = udp_len_apply_p5_r;
-    patch_p5[PATCH_UDP_LEN].word = udp_word_p5_r + UDP_LEN_WORD;
-    patch_p5[PATCH_UDP_LEN].value = udp_len_emit_p5_r;
+    patch_p5[PATCH_UDP_LEN].en = stage5_r.apply.udp_len;
+    patch_p5[PATCH_UDP_LEN].word = stage5_r.udp_word + UDP_LEN_WORD;
+    patch_p5[PATCH_UDP_LEN].value = stage5_r.udp_len_emit;
 
-    patch_p5[PATCH_UDP_CSUM].en = udp_csum_apply_p5_r;
-    patch_p5[PATCH_UDP_CSUM].word = udp_word_p5_r + UDP_CSUM_WORD;
+    patch_p5[PATCH_UDP_CSUM].en = stage5_r.apply.udp_csum;
+    patch_p5[PATCH_UDP_CSUM].word = stage5_r.udp_word + UDP_CSUM_WORD;
     patch_p5[PATCH_UDP_CSUM].value = udp_csum_p5;
   end
 
-  always_ff @(posedge stage_clk) begin
-    patch_p6_r    <= patch_p5;
-    udp_zero_p6_r <= udp_zero_p5;
-    len_wrap_p6_r <= len_wrap_p5_r;
+  // Load stage 6
+  always_comb begin
+    stage6_nxt.patch = patch_p5;
+    stage6_nxt.udp_zero = udp_zero_p5;
+    stage6_nxt.len_wrap = stage5_r.len_wrap;
   end
 
-  assign o_patch    = patch_p6_r;
-  assign o_udp_zero = udp_zero_p6_r;
-  assign o_len_wrap = len_wrap_p6_r;
+  always_ff @(posedge stage_clk) begin
+    stage6_r <= stage6_nxt;
+  end
+
+  assign o_patch    = stage6_r.patch;
+  assign o_udp_zero = stage6_r.udp_zero;
+  assign o_len_wrap = stage6_r.len_wrap;
 
   assign unused_fields = ^{i_meta.offset, i_meta.prog};
 
@@ -609,7 +629,7 @@ module gdp_field_updater
   // Check the zero rules as the checksum is formed
   always_comb begin
     if (udp_csum_p5 == 16'h0000) begin
-      assert (c_zero_p5_r && !(ph_ipv6_p5_r && !tunnel_p5_r))
+      assert (stage5_r.c_zero && !(stage5_r.ph_ipv6 && !stage5_r.tunnel))
       else $error("UDP checksum of zero formed without an allowed received zero");
     end
   end
