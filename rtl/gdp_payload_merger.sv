@@ -5,6 +5,7 @@ module gdp_payload_merger
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_enable,
 
     // Payload offsets
     input  logic       i_offset_push,
@@ -90,7 +91,14 @@ module gdp_payload_merger
   token_t                           token_in;
 
   // Skid buffer
-  token_t                           skid_r           [SKID_DEPTH];
+  token_t                           skid_head_r;
+  token_t                           skid_second_r;
+  token_t                           skid_head_nxt;
+  logic                             skid_shift;
+  logic                             skid_head_load;
+  logic                             skid_second_load;
+  logic                             skid_head_clk;
+  logic                             skid_second_clk;
   logic        [  SKID_LEVEL_W-1:0] skid_level_r;
   logic        [  SKID_LEVEL_W-1:0] skid_level_nxt;
   logic        [  SKID_LEVEL_W-1:0] skid_keep;
@@ -113,6 +121,8 @@ module gdp_payload_merger
   logic                             ended_r;
   logic                             ended_nxt;
   pkt_ctrl_t                        ctrl_r;
+  logic                             carry_load;
+  logic                             carry_clk;
   logic        [        BEAT_W-1:0] carry_data_r;
   logic        [       COUNT_W-1:0] carry_count_r;
   stream_err_t                      carry_err_r;
@@ -147,7 +157,7 @@ module gdp_payload_merger
   logic        [        BEAT_W-1:0] older_data;
   logic        [        BEAT_W-1:0] newer_data;
   logic        [        BEAT_W-1:0] merged;
-  logic        [        BEAT_W-1:0] rotated          [  LANE_W+1];
+  logic        [        BEAT_W-1:0] rotated          [LANE_W+1];
   logic        [        BEAT_W-1:0] beat_data;
 
   // Count the set lanes with an adder tree
@@ -268,19 +278,40 @@ module gdp_payload_merger
   end
 
   // Shift the skid entries toward the head
-  always_ff @(posedge i_clk) begin
-    if ((skid_pop != '0) && (skid_keep == SKID_LEVEL_W'(1))) begin
-      skid_r[0] <= skid_r[1];
-    end else if (skid_push && (skid_keep == '0)) begin
-      skid_r[0] <= token_in;
-    end
-    if (skid_push && (skid_keep == SKID_LEVEL_W'(1))) begin
-      skid_r[1] <= token_in;
-    end
+  assign skid_shift = (skid_pop != '0) && (skid_keep == SKID_LEVEL_W'(1));
+  assign skid_head_nxt = skid_shift ? skid_second_r : token_in;
+
+  // Load the head on every pop and on a push into an empty skid, and the second entry on
+  // every push, which keeps the tail arithmetic out of the clock enables. An entry that
+  // stays empty after such a load is read only in lanes that are never sent.
+  assign skid_head_load = (beat_fire & pop_head) | (skid_push & ~head_valid);
+  assign skid_second_load = skid_push;
+
+  // Gate the entry clocks with their loads
+  gdp_clock_gate u_skid_head_gate (
+      .i_clk        (i_clk),
+      .i_enable     (skid_head_load),
+      .i_test_enable(i_test_enable),
+      .o_gclk       (skid_head_clk)
+  );
+
+  gdp_clock_gate u_skid_second_gate (
+      .i_clk        (i_clk),
+      .i_enable     (skid_second_load),
+      .i_test_enable(i_test_enable),
+      .o_gclk       (skid_second_clk)
+  );
+
+  always_ff @(posedge skid_head_clk) begin
+    skid_head_r <= skid_head_nxt;
   end
 
-  assign head = skid_r[0];
-  assign second = skid_r[1];
+  always_ff @(posedge skid_second_clk) begin
+    skid_second_r <= token_in;
+  end
+
+  assign head = skid_head_r;
+  assign second = skid_second_r;
   assign head_valid = (skid_level_r != '0);
   assign second_valid = (skid_level_r == SKID_LEVEL_W'(SKID_DEPTH));
   assign o_s_tready = s_tready_r & i_rst_n;
@@ -449,16 +480,27 @@ module gdp_payload_merger
     end
   end
 
-  // Keep the packet control and the last payload beat taken
+  // Keep the packet control
   always_ff @(posedge i_clk) begin
     if (beat_fire && hdr_phase) begin
       ctrl_r <= i_hdr.ctrl;
     end
-    if (beat_fire && take_carry) begin
-      carry_data_r  <= head.data;
-      carry_count_r <= head.count;
-      carry_err_r   <= token_err(head.err, head.first, head.count, lane_offset);
-    end
+  end
+
+  // Keep the last payload beat taken
+  assign carry_load = beat_fire & take_carry;
+
+  gdp_clock_gate u_carry_gate (
+      .i_clk        (i_clk),
+      .i_enable     (carry_load),
+      .i_test_enable(i_test_enable),
+      .o_gclk       (carry_clk)
+  );
+
+  always_ff @(posedge carry_clk) begin
+    carry_data_r  <= head.data;
+    carry_count_r <= head.count;
+    carry_err_r   <= token_err(head.err, head.first, head.count, lane_offset);
   end
 
   assign o_idle = offset_empty & ~in_active_r & (skid_level_r == '0) & ~active_r;

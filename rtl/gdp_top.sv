@@ -237,6 +237,7 @@ module gdp_top
   gdp_payload_merger u_payload_merger (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_test_enable(i_test_enable),
       .i_offset_push(phv_fire),
       .i_offset     (i_phv_offset),
       .o_offset_full(offset_full),

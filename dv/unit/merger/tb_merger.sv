@@ -67,6 +67,7 @@ module tb_merger;
   gdp_payload_merger u_dut (
     .i_clk         (clk),
     .i_rst_n       (rst_n),
+    .i_test_enable (1'b0),
     .i_offset_push (offset_push),
     .i_offset      (offset),
     .o_offset_full (offset_full),
