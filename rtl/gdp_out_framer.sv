@@ -5,6 +5,7 @@ module gdp_out_framer
 (
     input logic                 i_clk,
     input logic                 i_rst_n,
+    input logic                 i_test_enable,
     input logic [MAX_LEN_W-1:0] i_max_len,
 
     // Beats from the merger
@@ -71,8 +72,10 @@ module gdp_out_framer
   logic                   head_drop_nxt;
   logic                   tvalid_r;
   logic                   tvalid_nxt;
-  entry_t                 entry_r       [DEPTH];
-  logic   [   BEAT_W-1:0] data_r        [DEPTH];
+  logic   [    DEPTH-1:0] entry_load;
+  logic   [    DEPTH-1:0] entry_clk;
+  entry_t                 entries       [DEPTH];
+  logic   [   BEAT_W-1:0] entry_data    [DEPTH];
   entry_t                 head;
 
   // Take a beat whenever the buffer has room or the beat is to be dropped
@@ -133,7 +136,7 @@ module gdp_out_framer
   // Pop a sent beat, or a drop entry as soon as it reaches the head. Empty
   // packets pass through the buffer so that a drop event never meets a tlast
   // handshake, which would have to share err_pkt and err with it.
-  assign head = entry_r[rd_ptr_r];
+  assign head = entries[rd_ptr_r];
   assign out_fire = tvalid_r & i_m_tready;
   assign drop_pop = (fill_r != '0) & head.drop;
   assign pop = out_fire | drop_pop;
@@ -147,7 +150,7 @@ module gdp_out_framer
     if (fill_r == 2'(pop)) begin
       head_drop_nxt = entry_in.drop;
     end else begin
-      head_drop_nxt = entry_r[rd_ptr_nxt].drop;
+      head_drop_nxt = entries[rd_ptr_nxt].drop;
     end
     tvalid_nxt = (fill_nxt != '0) & ~head_drop_nxt;
   end
@@ -166,17 +169,32 @@ module gdp_out_framer
     end
   end
 
-  // Write the buffer entry
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      entry_r[wr_ptr_r] <= entry_in;
-      data_r[wr_ptr_r]  <= i_beat.data;
+  // Write the buffer entry through its own clock gate
+  for (genvar index = 0; index < DEPTH; index++) begin : g_entry
+    entry_t              entry_r;
+    logic   [BEAT_W-1:0] data_r;
+
+    assign entry_load[index] = push & (wr_ptr_r == 1'(index));
+
+    gdp_clock_gate u_entry_gate (
+        .i_clk        (i_clk),
+        .i_enable     (entry_load[index]),
+        .i_test_enable(i_test_enable),
+        .o_gclk       (entry_clk[index])
+    );
+
+    always_ff @(posedge entry_clk[index]) begin
+      entry_r <= entry_in;
+      data_r  <= i_beat.data;
     end
+
+    assign entries[index]    = entry_r;
+    assign entry_data[index] = data_r;
   end
 
   // Drive the output stream from the head entry
   assign o_m_tvalid = tvalid_r & i_rst_n;
-  assign o_m_tdata  = data_r[rd_ptr_r];
+  assign o_m_tdata  = entry_data[rd_ptr_r];
   assign o_m_tlast  = head.last;
   assign o_m_tuser  = |head.err;
 

@@ -258,20 +258,21 @@ module gdp_top
 
   // Output stream
   gdp_out_framer u_out_framer (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_max_len   (max_len),
-      .i_beat_valid(out_valid),
-      .i_beat      (out_beat),
-      .o_beat_ready(out_ready),
-      .o_m_tvalid  (o_m_tvalid),
-      .i_m_tready  (i_m_tready),
-      .o_m_tdata   (o_m_tdata),
-      .o_m_tkeep   (o_m_tkeep),
-      .o_m_tlast   (o_m_tlast),
-      .o_m_tuser   (o_m_tuser),
-      .o_event     (frame_event),
-      .o_idle      (framer_idle)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_enable(i_test_enable),
+      .i_max_len    (max_len),
+      .i_beat_valid (out_valid),
+      .i_beat       (out_beat),
+      .o_beat_ready (out_ready),
+      .o_m_tvalid   (o_m_tvalid),
+      .i_m_tready   (i_m_tready),
+      .o_m_tdata    (o_m_tdata),
+      .o_m_tkeep    (o_m_tkeep),
+      .o_m_tlast    (o_m_tlast),
+      .o_m_tuser    (o_m_tuser),
+      .o_event      (frame_event),
+      .o_idle       (framer_idle)
   );
 
   // Assertions

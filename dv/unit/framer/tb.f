@@ -1,4 +1,5 @@
 rtl/gdp_pkg.sv
+rtl/gdp_clock_gate.sv
 rtl/gdp_rf_1r1w.sv
 rtl/gdp_prog_table.sv
 rtl/gdp_out_framer.sv

@@ -46,6 +46,7 @@ module tb_framer;
   gdp_out_framer u_framer (
     .i_clk        (clk),
     .i_rst_n      (rst_n),
+    .i_test_enable(1'b0),
     .i_max_len    (max_len),
     .i_beat_valid (beat_valid),
     .i_beat       (beat),
