@@ -101,6 +101,25 @@ than about 19,000 multiplexers. The crossbar's X1 and X2 registers have gates of
 their own on their load enables. Every clock gate takes ``i_test_enable``, so a
 scan shift clocks the gated registers whatever their functional enable.
 
+The payload merger and the output framer clock their wide data registers
+through ``gdp_clock_gate`` wrappers too, and each of these gates takes
+``i_test_enable``. The merger has one gate for the skid head, one for the second
+skid entry and one for the carry beat. The framer has one gate for each of its
+two buffer entries, which hold the beat data together with its count, last flag
+and error causes. Each of these groups has 522 to 529 flops and no reset. The
+skid head is loaded on every pop and on a push into an empty skid, the second
+entry on every push, the carry when an output beat takes the head into it, and
+a framer entry when a beat is pushed at its write pointer. A skid entry that is
+loaded but stays empty is read only in lanes past the end of the packet, which
+leave with their tkeep bits low. Loading the skid this way keeps the tail length
+arithmetic out of the gate enables, which are the merger's output handshake or
+the payload input handshake plus a few gates. The merger has no output beat
+register of its own, because its beat is written straight into the framer's
+buffer. The merger's packet control register (24 bits) and the 16 two-bit
+entries of its offset queue keep their enable multiplexers, because a clock gate
+and its own clock branch would save too little on so few flops. The control
+state of both units keeps its reset and its ungated clock.
+
 Flow control
 ------------
 

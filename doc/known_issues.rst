@@ -33,7 +33,7 @@ and checks that are not built yet. Each has its reason.
      - ``make synth`` falses the path from ``i_rst_n``, because the reset net is
        unbuffered before placement
    * - Clock gates on the widest registers only
-     - The stage registers of the top, the decoder and the updater and the
-       crossbar's X1 and X2 registers are clock gated. The merger, framer,
-       program capture and register file still hold their registers with
-       enable multiplexers
+     - The stage registers of the top, the decoder and the updater, the
+       crossbar's X1 and X2 registers, the merger's skid entries and carry beat
+       and the framer's buffer entries are clock gated. The program capture and
+       register file still hold their registers with enable multiplexers

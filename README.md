@@ -69,6 +69,18 @@ Area by unit from the same run, against the plan's budget rows:
 | `gdp_payload_merger` | 1,941 | 2,500 |
 | `gdp_out_framer` | 735 | 1,500 |
 
+The clock gates of the merger and framer were measured with the stock flow's
+synthesis of each unit alone. That run uses `syn/config.mk` with `DESIGN_NAME`
+set to the unit and is not part of `make synth`, so its figures differ from the
+table above. Before is the design without those gates and without the updater's
+stage structs, after is the design with them:
+
+| Unit synthesized alone | Before (um2) | After (um2) |
+|---|---|---|
+| `gdp_field_updater` with its three masked sums | 6,922 | 6,889 |
+| `gdp_payload_merger` | 2,070 | 1,735 |
+| `gdp_out_framer` | 737 | 534 |
+
 Timing before placement uses ideal clocks, no wire load and no reset paths, so
 it is only a first check. No layout has been run.
 
