@@ -4,8 +4,6 @@ module tb_merger;
   import gdp_pkg::*;
   import tb_merger_pkg::*;
 
-  import "DPI-C" function void exit(int code);
-
   // The crossbar presents header beat 0 nine cycles after the offset push
   localparam int XBAR_DELAY = 9;
   localparam int MAX_REPORTS = 8;
@@ -623,7 +621,8 @@ module tb_merger;
     phase_coverage();
 
     $display("%0d passed, %0d failed", passed, failed);
-    exit((failed == 0) ? 0 : 1);
+    if (failed != 0) $fatal(1, "tb_merger failed");
+    $finish;
   end
 
 endmodule
