@@ -55,7 +55,7 @@ def verdict(status, output):
     return failed == 0 and passed > 0, found[-1]
 
 
-def run_case(job, build, timeout):
+def run_case(job, build, timeout, coverage=None, number=0):
     kind, name, args, seed = job
     label = "%s/%s%s" % (kind, name, (" seed " + seed) if seed else "")
     log = os.path.join(build, "logs", label.replace("/", "_").replace(" ", "_") + ".log")
@@ -81,7 +81,14 @@ def run_case(job, build, timeout):
         binary = os.path.join(build, "top", "Vtb_top")
         sim_args = ["+TEST=" + name] + sim_args
     seed_args = ["+verilator+seed+" + seed, "+SEED=" + seed] if seed else []
-    steps.append([binary] + SIM_ARGS + seed_args + sim_args)
+    # Give each run its own coverage file so that parallel runs never share one
+    cover_args = []
+    if coverage:
+        data = os.path.join(coverage, "%03d_%s.dat" % (number, os.path.basename(log)[:-4]))
+        if os.path.exists(data):
+            os.remove(data)
+        cover_args = ["+verilator+coverage+file+" + data]
+    steps.append([binary] + SIM_ARGS + seed_args + sim_args + cover_args)
     if cases:
         steps.append([sys.executable, "dv/scripts/gdp_scapy.py", "check", "--dir", case_dir])
 
@@ -92,6 +99,9 @@ def run_case(job, build, timeout):
         ok, summary = verdict(status, output)
         if status == -1:
             summary = "wall-clock time-out"
+        if ok and cover_args and command[0] == binary and not os.path.exists(data):
+            ok = False
+            summary = "no coverage data written"
         if not ok:
             break
     return label, ok, summary, time.time() - start, log
@@ -103,9 +113,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", default="", help="run tests whose label contains this")
+    parser.add_argument("--coverage", default="",
+                        help="folder for one coverage data file per run")
     options = parser.parse_args()
     build = os.path.abspath(options.build)
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
+    coverage = os.path.abspath(options.coverage) if options.coverage else None
+    if coverage:
+        os.makedirs(coverage, exist_ok=True)
 
     # Collect the unit and top-level runs
     jobs = []
@@ -128,8 +143,10 @@ def main():
         jobs.append(("top", name, tuple(rest), seed))
         if xfail:
             xfails.add(jobs[-1])
+    numbers = list(range(len(jobs)))
     if options.only:
-        jobs = [job for job in jobs if options.only in "%s/%s" % (job[0], job[1])]
+        numbers = [n for n in numbers if options.only in "%s/%s" % (jobs[n][0], jobs[n][1])]
+        jobs = [jobs[n] for n in numbers]
     if not jobs:
         print("runner: no test found")
         print("0 passed, 1 failed")
@@ -138,7 +155,8 @@ def main():
     print("runner: %d runs on %d jobs" % (len(jobs), options.jobs), flush=True)
     passed = failed = expected = unexpected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = {pool.submit(run_case, job, build, options.timeout): job for job in jobs}
+        futures = {pool.submit(run_case, job, build, options.timeout, coverage, number): job
+                   for number, job in zip(numbers, jobs)}
         for future in concurrent.futures.as_completed(futures):
             job = futures[future]
             label, ok, summary, seconds, log = future.result()
