@@ -242,6 +242,14 @@ package gdp_tb_pkg;
     int          udp_offset;
     bit          udp_named;
     bit          zero_allowed;
+    bit          ip_csum_done[2];
+    bit          ip_old_valid[2];
+    bit [15:0]   ip_csum_old[2];
+    bit [15:0]   ip_csum_new[2];
+    bit          udp_csum_done;
+    bit [15:0]   udp_csum_new;
+    bit          ph_ipv6;
+    bit          tunnel;
   endclass
 
   // Transaction-level reference model
@@ -524,9 +532,20 @@ package gdp_tb_pkg;
         end
         if (do_csum) begin
           bit [15:0] sum = 16'h0000;
+          bit [15:0] old_sum = 16'h0000;
+
+          // Note whether the received header was valid, for the wrap cover point
+          for (int w = 0; w < prog.slots[s].len / 2; w++) begin
+            old_sum = ones_add(old_sum, {txn.phv[base + 2 * w], txn.phv[base + 2 * w + 1]});
+          end
+          exp.ip_csum_done[which] = 1'b1;
+          exp.ip_old_valid[which] = old_sum == 16'hFFFF;
+          exp.ip_csum_old[which] = {txn.phv[base + 10], txn.phv[base + 11]};
+
           put16(base + 10, 16'h0000);
           for (int w = 0; w < prog.slots[s].len / 2; w++) sum = ones_add(sum, get16(base + 2 * w));
           put16(base + 10, ~sum);
+          exp.ip_csum_new[which] = ~sum;
         end
       end
 
@@ -567,6 +586,10 @@ package gdp_tb_pkg;
             value = 16'hFFFF;
           end
           put16(ubase + 6, value);
+          exp.udp_csum_done = 1'b1;
+          exp.udp_csum_new = value;
+          exp.ph_ipv6 = pol.ph_ipv6;
+          exp.tunnel = pol.tunnel;
           udp_rewrites++;
           exp.udp_named = 1'b1;
           exp.udp_offset = offset[pol.udp_slot];
@@ -787,6 +810,183 @@ package gdp_tb_pkg;
     endfunction
   endclass
 
+  // Side of the 0x0000/0xFFFF wrap that the short way from old to new passes
+  function automatic int wrap_crossing(bit [15:0] old_value, bit [15:0] new_value);
+    if (new_value < old_value && old_value - new_value > 16'h8000) return 1;
+    if (new_value > old_value && new_value - old_value > 16'h8000) return 2;
+    return 0;
+  endfunction
+
+  // Cover points of the test plan
+  class gdp_coverage;
+    // Value that falls in no bin
+    localparam int NO_BIN = -100000;
+
+    virtual gdp_if vif;
+    gdp_scoreboard board;
+    int unsigned   access_cycles;
+
+    // One sample per PHV handshake, from the model's prediction
+    covergroup cg_packet with function sample(
+        int lane, int beats, int hdr_len, bit hdr_on_beat, int payload, int growth, int cause,
+        bit all_invalid, int cut, bit both_banks
+    );
+      cp_lane: coverpoint lane {bins lane[] = {[0 : 63]};}
+      cp_beats: coverpoint beats {
+        bins none = {0};
+        bins one = {1};
+        bins two = {2};
+        bins three = {3};
+      }
+      x_lane_beats: cross cp_lane, cp_beats;
+      cp_hdr_len: coverpoint hdr_len {
+        bins h0 = {0};
+        bins h64 = {64};
+        bins h128 = {128};
+        bins h192 = {192};
+      }
+      cp_hdr_on_beat: coverpoint hdr_on_beat {bins on_beat = {1};}
+      cp_payload: coverpoint payload {
+        bins empty = {0};
+        bins one_byte = {1};
+        bins whole_beats = {2};
+      }
+      cp_growth: coverpoint growth {
+        bins negative = {[-255 : -1]};
+        bins zero = {0};
+        bins positive = {[1 : 127]};
+        bins most = {128};
+      }
+      cp_cause: coverpoint cause {
+        bins hdr_over = {0};
+        bins runt = {1};
+        bins udp_zero = {2};
+        bins len_wrap = {3};
+        bins in_err = {4};
+        bins tkeep = {5};
+        bins trunc = {6};
+        bins no_prog = {7};
+        bins two = {8};
+      }
+      cp_all_invalid: coverpoint all_invalid {bins all_invalid = {1};}
+      cp_max_len_cut: coverpoint cut {
+        bins on_beat = {1};
+        bins inside_beat = {2};
+      }
+      cp_bank_mix: coverpoint both_banks {bins both_banks = {1};}
+    endgroup
+
+    // One sample per checksum the model rewrites
+    covergroup cg_checksum with function sample(int field, int crossing);
+      cp_field: coverpoint field {
+        bins ipv4 = {0};
+        bins udp = {1};
+      }
+      cp_crossing: coverpoint crossing {
+        bins up = {1};
+        bins down = {2};
+      }
+      x_field_crossing: cross cp_field, cp_crossing;
+    endgroup
+
+    // One sample per received zero over an IPv6 pseudo-header
+    covergroup cg_ipv6_zero with function sample(bit tunnel);
+      cp_tunnel: coverpoint tunnel {
+        bins clear = {0};
+        bins set = {1};
+      }
+    endgroup
+
+    // One sample per cycle with an event on the ports
+    covergroup cg_port with function sample(
+        bit tlast_held, bit readback_phv, bit readback_out, bit commit_phv
+    );
+      cp_tlast_held: coverpoint tlast_held {bins held = {1};}
+      cp_readback_phv: coverpoint readback_phv {bins phv_waits = {1};}
+      cp_readback_out: coverpoint readback_out {bins beat_waits = {1};}
+      cp_commit_phv: coverpoint commit_phv {bins same_cycle = {1};}
+    endgroup
+
+    function new(virtual gdp_if vif, gdp_scoreboard board);
+      this.vif = vif;
+      this.board = board;
+      cg_packet = new();
+      cg_checksum = new();
+      cg_ipv6_zero = new();
+      cg_port = new();
+    endfunction
+
+    // Sample a packet at its PHV handshake, before the scoreboard takes it
+    function void sample_packet(gdp_expect exp);
+      gdp_txn txn = exp.item.txn;
+      int     shown = (exp.hdr_len > HDR_MAX) ? HDR_MAX : exp.hdr_len;
+      int     beats = exp.drop ? NO_BIN : (shown + BEAT_BYTES - 1) / BEAT_BYTES;
+      int     payload = exp.in_len - int'(txn.offset);
+      int     growth = exp.causes[CAUSE_NO_PROG] ? NO_BIN : exp.hdr_len - int'(txn.offset);
+      int     payload_kind = NO_BIN;
+      int     cause = NO_BIN;
+      int     cut = NO_BIN;
+      bit     mixed = 1'b0;
+
+      if (payload == 0) payload_kind = 0;
+      else if (payload == 1) payload_kind = 1;
+      else if (payload > 0 && payload % BEAT_BYTES == 0) payload_kind = 2;
+      if ($countones(exp.causes) == 1) begin
+        for (int c = 0; c < 8; c++) if (exp.causes[c]) cause = c;
+      end else if ($countones(exp.causes) == 2) begin
+        cause = 8;
+      end
+      if (exp.causes[CAUSE_TRUNC]) cut = (exp.max_len % BEAT_BYTES == 0) ? 1 : 2;
+      foreach (board.pending[i]) mixed |= board.pending[i].bank != exp.bank;
+
+      cg_packet.sample(txn.offset % BEAT_BYTES, beats, exp.hdr_len,
+                       !exp.drop && exp.hdr_len inside {64, 128, 192} && payload > 0,
+                       payload_kind, growth, cause,
+                       txn.bitmap == 0 && !exp.causes[CAUSE_NO_PROG], cut, mixed);
+
+      // Checksums, the IPv4 ones only when the received header was valid
+      for (int which = 0; which < 2; which++) begin
+        if (exp.ip_csum_done[which] && exp.ip_old_valid[which]) begin
+          cg_checksum.sample(0, wrap_crossing(exp.ip_csum_old[which], exp.ip_csum_new[which]));
+        end
+      end
+      if (exp.udp_csum_done && txn.l4_csum != 16'h0000) begin
+        cg_checksum.sample(1, wrap_crossing(txn.l4_csum, exp.udp_csum_new));
+      end
+      if (exp.udp_csum_done && txn.l4_csum == 16'h0000 && exp.ph_ipv6) begin
+        cg_ipv6_zero.sample(exp.tunnel);
+      end
+    endfunction
+
+    // Watch the ports for the cycle events
+    task run();
+      forever begin
+        bit        access;
+        bit [11:0] address;
+        bit        tlast_held;
+        bit        readback_second;
+        bit        commit_write;
+
+        @(negedge vif.clk);
+        access = vif.rst_n === 1'b1 && vif.psel === 1'b1 && vif.penable === 1'b1;
+        address = {vif.paddr[11:2], 2'b00};
+        access_cycles = access ? access_cycles + 1 : 0;
+        readback_second = access && access_cycles == 2 && vif.pwrite && vif.pstrb[0] &&
+                          address == REG_READBACK;
+        commit_write = access && vif.pready === 1'b1 && vif.pwrite && vif.pstrb[0] &&
+                       address == REG_COMMIT;
+        tlast_held = vif.rst_n === 1'b1 && vif.m_tvalid === 1'b1 && vif.m_tlast === 1'b1 &&
+                     vif.m_tready !== 1'b1;
+        if (tlast_held || readback_second || commit_write) begin
+          cg_port.sample(tlast_held, readback_second && vif.phv_valid === 1'b1,
+                         readback_second && vif.m_tvalid === 1'b1 && vif.m_tready !== 1'b1,
+                         commit_write && vif.phv_valid === 1'b1 && vif.phv_ready === 1'b1);
+        end
+        if (access && vif.pready === 1'b1) access_cycles = 0;
+      end
+    endtask
+  endclass
+
   // APB4 requester
   class gdp_apb;
     virtual gdp_if vif;
@@ -926,6 +1126,7 @@ package gdp_tb_pkg;
     virtual gdp_if vif;
     gdp_ref_model  model;
     gdp_scoreboard board;
+    gdp_coverage   coverage;
     tb_item        queue[$];
     tb_item        current;
     int unsigned   gap_percent;
@@ -960,10 +1161,13 @@ package gdp_tb_pkg;
             tally(1'b0, "o_phv_ready high while CTRL.ENABLE is clear");
           end
           if (vif.phv_valid && vif.phv_ready === 1'b1) begin
+            gdp_expect exp;
             accepted++;
             accept_cycles.push_back(now_cycle);
             if (accept_cycles.size() > 64) void'(accept_cycles.pop_front());
-            board.add(model.predict(current, now_cycle));
+            exp = model.predict(current, now_cycle);
+            if (coverage != null) coverage.sample_packet(exp);
+            board.add(exp);
             current = null;
             if (gap_percent != 0 && chance(gap_percent)) gap = urange(1, gap_max);
           end
@@ -1231,6 +1435,7 @@ package gdp_tb_pkg;
     gdp_phv_driver phv;
     gdp_pkt_buffer packets;
     gdp_sink       sink;
+    gdp_coverage   coverage;
     int unsigned   sent;
     int unsigned   last_activity;
     bit            offer_after_reset;
@@ -1246,6 +1451,8 @@ package gdp_tb_pkg;
       phv = new(vif, model, board);
       packets = new(vif);
       sink = new(vif, board);
+      coverage = new(vif, board);
+      phv.coverage = coverage;
     endfunction
 
     // Advance to just after the next rising edge
@@ -1343,6 +1550,7 @@ package gdp_tb_pkg;
         phv.run();
         packets.run();
         sink.run();
+        coverage.run();
       join_none
       step(1);
     endtask
@@ -2261,8 +2469,10 @@ package gdp_tb_pkg;
       check_counters();
     endtask
 
-    // Real IPv4 or IPv6 over UDP through the stack program, checked by a full checksum
-    task kat_udp(int prog, bit [31:0] bitmap, bit [15:0] csum_seed, bit force_zero, bit wrap);
+    // Real IPv4 or IPv6 over UDP through the stack program, checked by a full checksum. A
+    // target of -1 leaves that checksum as the random bytes make it.
+    task kat_udp(int prog, bit [31:0] bitmap, bit [15:0] csum_seed, bit force_zero, bit wrap,
+                 int ip_target = -1, int udp_target = -1, int shim_word = -1);
       gdp_txn    txn = new();
       tb_item    item;
       bit        ipv6 = prog >= 2;
@@ -2302,6 +2512,15 @@ package gdp_tb_pkg;
         pkt.push_back(8'h00);
       end
       repeat (ipv6 ? 32 : 8) pkt.push_back(8'($urandom));
+      if (!ipv6 && ip_target >= 0) begin
+        // Pick the identification so that the header checksum is the target
+        bit [15:0] id;
+        pkt[18] = 8'h00;
+        pkt[19] = 8'h00;
+        id = ones_add(~16'(ip_target), ~ones_sum_bytes(pkt, 14, 20));
+        pkt[18] = id[15:8];
+        pkt[19] = id[7:0];
+      end
       if (!ipv6) begin
         csum = ~ones_sum_bytes(pkt, 14, 20);
         pkt[24] = csum[15:8];
@@ -2326,6 +2545,13 @@ package gdp_tb_pkg;
       pseudo.push_back(8'(udp_len >> 8));
       pseudo.push_back(8'(udp_len));
       covered = ones_add(ones_sum_bytes(pseudo, 0, pseudo.size()), ones_sum_bytes(pkt, 14 + ip_len, 8));
+      if (udp_target >= 0) begin
+        // Pick the first payload word so that the UDP checksum is the target
+        bit [15:0] word = ones_add(~16'(udp_target),
+                                   ~ones_add(covered, ones_sum_bytes(pkt, 24 + ip_len, payload - 2)));
+        pkt[22 + ip_len] = word[15:8];
+        pkt[23 + ip_len] = word[7:0];
+      end
       csum = ~ones_add(covered, ones_sum_bytes(pkt, 22 + ip_len, payload));
       if (csum == 16'h0000) csum = 16'hFFFF;
       if (csum_seed == 16'h0000) csum = 16'h0000;
@@ -2337,6 +2563,11 @@ package gdp_tb_pkg;
       for (int i = 0; i < 14; i++) txn.phv[96 + i] = pkt[i];
       for (int i = 0; i < ip_len; i++) txn.phv[114 + i] = pkt[14 + i];
       for (int i = 0; i < 8; i++) txn.phv[164 + i] = pkt[14 + ip_len + i];
+      if (shim_word >= 0) begin
+        for (int i = 172; i < 180; i++) txn.phv[i] = 8'h00;
+        txn.phv[172] = 8'(shim_word >> 8);
+        txn.phv[173] = 8'(shim_word);
+      end
       txn.bitmap = bitmap;
       txn.prog = 4'(prog);
       txn.offset = 8'(22 + ip_len);
@@ -2418,6 +2649,42 @@ package gdp_tb_pkg;
         tally(sum == 16'hFFFF, $sformatf("packet %0d UDP datagram sums to %04x", item.index, sum));
       end
     endfunction
+
+    // Checksums that pass between 0x0000 and 0xFFFF, real packets through the stack program
+    task test_csum_wrap();
+      gdp_program progs[16];
+      progs[1] = stack_program(0);
+      progs[2] = stack_program(1);
+      progs[3] = stack_program(1);
+      progs[3].policy.tunnel = 1'b1;
+      board.keep_outputs = 1'b1;
+      bring_up(progs, 1);
+      set_rates(0, 0, 100);
+
+      // Push the shim so that the lengths grow by 8 and both checksums step down
+      $display("csum_wrap: IPv4 and UDP checksums down through zero");
+      for (int k = 0; k <= 8; k++) kat_udp(1, 32'h15, 16'h1234, 0, 0, k, k + 8, 16'h0000);
+      for (int k = 8; k <= 16; k += 4) kat_udp(2, 32'h15, 16'h1234, 0, 0, -1, k, 16'h0000);
+
+      // Pop the tag behind IPv4 and keep the shim, so that the IPv4 length shrinks by 4 and
+      // its checksum steps up
+      $display("csum_wrap: IPv4 checksum up through zero");
+      for (int k = 0; k <= 3; k++) begin
+        kat_udp(1, 32'h3D, 16'h1234, 0, 0, 16'hFFFE - k, 16'h8000, 16'h0000);
+      end
+
+      // A shim word of 0xFFDF outweighs the growth, so the UDP checksum steps up by 0x10
+      $display("csum_wrap: UDP checksum up through zero");
+      for (int k = 0; k <= 8; k++) begin
+        kat_udp(1, 32'h15, 16'h1234, 0, 0, 16'h8000, 16'hFFFF - k, 16'hFFDF);
+      end
+      for (int k = 0; k <= 8; k += 4) kat_udp(2, 32'h15, 16'h1234, 0, 0, -1, 16'hFFFF - k, 16'hFFDF);
+
+      $display("csum_wrap: received zero over IPv6 with TUNNEL clear and set");
+      kat_udp(2, 32'h15, 16'h0000, 0, 0);
+      kat_udp(3, 32'h15, 16'h0000, 0, 0);
+      finish_traffic();
+    endtask
 
     // pcap flows
     function bit read_cases(ref gdp_packet inputs[$], ref string actions[$]);
@@ -2527,6 +2794,7 @@ package gdp_tb_pkg;
       case (test_name)
         "smoke":          test_smoke();
         "kat":            test_kat();
+        "csum_wrap":      test_csum_wrap();
         "multibeat":      test_multibeat();
         "random":         test_random();
         "latency":        test_latency();
