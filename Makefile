@@ -17,8 +17,11 @@ UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 # Testbench builds run with assertions and random initial state
 TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique --build-jobs $(BUILD_JOBS)
+COV_FLAGS ?=
+BIN_JOBS ?= 4
+COV_BUILD := $(BUILD)/cov
 
-.PHONY: all lint elab test unit-bins top-bin synth mutants clean
+.PHONY: all lint elab test unit-bins top-bin coverage synth mutants clean
 
 all: lint elab test
 
@@ -46,13 +49,13 @@ unit-bins: $(addprefix unit-bin-,$(UNITS))
 unit-bin-%:
 	@mkdir -p $(BUILD)/unit/$*
 	@echo "build: unit $*"
-	@$(VERILATOR) $(TB_FLAGS) --top-module tb_$* -f dv/unit/$*/tb.f -Mdir $(BUILD)/unit/$* \
+	@$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) --top-module tb_$* -f dv/unit/$*/tb.f -Mdir $(BUILD)/unit/$* \
 	  -o Vtb_$* > $(BUILD)/unit-$*-build.log 2>&1 || { tail -n 40 $(BUILD)/unit-$*-build.log; exit 1; }
 
 top-bin:
 	@mkdir -p $(BUILD)/top
 	@echo "build: top-level testbench"
-	@$(VERILATOR) $(TB_FLAGS) --top-module tb_top -f dv/top/tb.f -Mdir $(BUILD)/top -o Vtb_top \
+	@$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) --top-module tb_top -f dv/top/tb.f -Mdir $(BUILD)/top -o Vtb_top \
 	  > $(BUILD)/top-build.log 2>&1 || { tail -n 40 $(BUILD)/top-build.log; exit 1; }
 
 # Run every test
@@ -60,6 +63,16 @@ test:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory -j 4 unit-bins top-bin
 	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+# Run every test on coverage builds, then merge and check the figures
+coverage:
+	@mkdir -p $(COV_BUILD)
+	@$(MAKE) --no-print-directory -j $(BIN_JOBS) unit-bins top-bin BUILD=$(COV_BUILD) \
+	  COV_FLAGS="--coverage-line --coverage-user"
+	rm -rf $(COV_BUILD)/data
+	$(PYTHON) dv/scripts/run_tests.py --build $(COV_BUILD) --jobs $(JOBS) --coverage $(COV_BUILD)/data
+	$(PYTHON) dv/scripts/coverage.py --data $(COV_BUILD)/data --out $(COV_BUILD) \
+	  --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst
 
 # Synthesize on asap7 with the stock flow
 synth:
