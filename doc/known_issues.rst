@@ -11,9 +11,6 @@ and checks that are not built yet. Each has its reason.
 
    * - Item
      - Reason
-   * - ``make coverage`` is not built
-     - Line, branch and cover-point coverage joins the flow in a later release.
-       No coverage figure is claimed
    * - ``make formal`` is not built
      - No SymbiYosys proof has been written yet. The ordering, no-loss and
        progress properties are checked only in simulation, as concurrent

@@ -80,6 +80,14 @@ Tests
        checksum, with all four zero rules and LEN_WRAP. The RFC 1624 example and
        a published IPv4 header check the checksum arithmetic itself
      - Passes
+   * - ``csum_wrap``
+     - Real IPv4 and IPv6 UDP packets through the stack program whose IPv4
+       header checksum or UDP checksum passes between 0x0000 and 0xFFFF in
+       each direction, including a computed zero sent as 0xFFFF and a received
+       0xFFFF, and a received zero over IPv6 with TUNNEL clear and set. Each
+       output also gets a full IPv4 header sum and, where the datagram leaves
+       whole, a full UDP checksum
+     - Passes
    * - ``multibeat``
      - Output lengths 1 to 640, so 1 to 10 beats with every last-beat byte
        count, under gaps, stalls and backpressure
@@ -146,6 +154,204 @@ Every register access is also checked as it completes. ``o_pslverr`` must
 match the model, COMMIT must take two access cycles, READBACK three and every
 other access one, ``o_phv_ready`` must be low in the second READBACK cycle, and
 a read of a register whose value the model knows must return it.
+
+Coverage
+--------
+
+``make coverage`` builds the unit and top-level testbenches again with
+``--coverage-line --coverage-user`` into ``$(BUILD)/cov`` and runs the same
+test list as ``make test``, pcap steps included. Each run writes its own data
+file, so parallel runs never share one. ``verilator_coverage --write`` merges
+them into ``$(BUILD)/cov/merged.dat``, and ``dv/scripts/coverage.py`` prints
+the figures of each unit and of the block and leaves annotated sources in
+``$(BUILD)/cov/annotated``.
+
+.. code-block:: sh
+
+   make coverage BUILD=build JOBS=2
+
+The target fails in any of these cases:
+
+* a test fails, or a run writes no data file;
+* the block is below 90 % of its lines or below 90 % of its branches;
+* a bin of a cover point below was never hit, or a cover point in the data is
+  missing from the table below, or the other way round;
+* an exclusion matches no point, or matches a point that was hit.
+
+How figures are counted
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 writes two point types for ``--coverage-line``, ``line`` and
+``branch``. Each point carries a comment. The comment ``block`` marks a run of
+statements, and ``if``, ``else``, ``elsif``, ``case``, ``cond_then`` and
+``cond_else`` mark one arm of an if/else, a case item or one side of a
+conditional operator. Verilator gives some arms the type ``line``, for
+example the arms of an if/else chain, so the script goes by the comment and
+not by the type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Figure
+     - Counted over
+     - Hit when
+   * - Branches
+     - Every arm point, whatever its type
+     - Its count is above zero
+   * - Lines
+     - Every source line that a point lists in its line set (the ``S`` field,
+       which ``--annotate-points`` shows)
+     - Any point that lists it has a count above zero
+
+A point is identified by file, line, column, type and comment, and its count
+is the sum over every instance in every run. A module placed several times
+therefore counts once, and the unit and top-level tests add up. Only files
+under ``rtl/`` are counted. A unit is one file, and the block figure is the sum
+of the hit and total counts over every file. Code that the simulation build
+does not elaborate, such as the ``GDP_ASAP7`` branches and generate branches
+that are not taken, has no point and does not count.
+
+Exclusions
+~~~~~~~~~~
+
+Points on lines inside an ```ifndef SYNTHESIS`` section are excluded as
+assertion code. The script finds the sections in the source on every run.
+
+Every other exclusion is one line of ``dv/coverage/exclusions.txt``:
+
+.. code-block:: text
+
+   file | source text | kind | reason
+
+The source text must appear in the source line of the point, with runs of
+white space taken as one space. The kind is ``all`` for every point reported
+on a matching line, one arm comment for those arms only, or ``function`` for
+every point from a matching line to its ``endfunction``. An exclusion is keyed
+on text and not on a line number, so it follows the code through edits that
+keep the text. Only code that cannot be reached may be excluded, and the
+reason must say why in terms you can check against the RTL. Because the target
+fails on an exclusion that matches a hit point, a reason that stops being true
+shows up on the next run.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups of ``gdp_coverage`` in
+``dv/top/gdp_tb_pkg.sv``. Their hit counts come from the merged data file,
+because ``get_coverage()`` returns 0 in Verilator. Every bin must be hit. The
+packet points are sampled once per PHV handshake from the reference model's
+prediction, before the scoreboard takes it. The port points are sampled at
+the falling clock edge in any cycle with one of their events.
+
+L is the input packet length, P the payload offset and H the total header
+length, as in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Cover point
+     - Bins
+     - Sampled
+   * - ``cg_packet.cp_lane``
+     - P mod 64, one bin for each of the 64 values
+     - PHV handshake
+   * - ``cg_packet.cp_beats``
+     - Header beats of a packet that sends at least one beat: none (H = 0,
+       the packet sends payload beats only), one, two and three, with H cut
+       at 192
+     - PHV handshake
+   * - ``cg_packet.x_lane_beats``
+     - ``cp_lane`` crossed with ``cp_beats``, 256 bins
+     - PHV handshake
+   * - ``cg_packet.cp_hdr_len``
+     - H of 0, 64, 128 and 192
+     - PHV handshake
+   * - ``cg_packet.cp_hdr_on_beat``
+     - H of 64, 128 or 192 followed by at least one payload byte, so the
+       header stack ends exactly on a beat boundary
+     - PHV handshake
+   * - ``cg_packet.cp_payload``
+     - L - P of 0, of 1, and of a whole number of beats above zero
+     - PHV handshake
+   * - ``cg_packet.cp_growth``
+     - H - P below 0, of 0, of 1 to 127 and of 128, for a packet whose
+       program is valid
+     - PHV handshake
+   * - ``cg_packet.cp_cause``
+     - Each of the eight error causes alone, and any two at once, as the
+       model predicts them
+     - PHV handshake
+   * - ``cg_packet.cp_all_invalid``
+     - A bitmap of 0 with a valid program
+     - PHV handshake
+   * - ``cg_packet.cp_max_len_cut``
+     - TRUNC with MAX_LEN a multiple of 64 (cut on a beat boundary), and with
+       any other MAX_LEN (cut inside a beat)
+     - PHV handshake
+   * - ``cg_packet.cp_bank_mix``
+     - A PHV handshake on one bank while a packet of the other bank still
+       waits for its output, which only a SWAP in traffic allows
+     - PHV handshake
+   * - ``cg_checksum.cp_field``
+     - A rewrite of an IPv4 header checksum and of a UDP checksum, as
+       defined below
+     - PHV handshake
+   * - ``cg_checksum.cp_crossing``
+     - An upward and a downward crossing, as defined below
+     - PHV handshake
+   * - ``cg_checksum.x_field_crossing``
+     - ``cp_field`` crossed with ``cp_crossing``, 4 bins
+     - PHV handshake
+   * - ``cg_ipv6_zero.cp_tunnel``
+     - A UDP checksum update with C = 0x0000 and PH_IPV6 set, with TUNNEL
+       clear and with TUNNEL set
+     - PHV handshake
+   * - ``cg_port.cp_tlast_held``
+     - ``o_m_tvalid`` and ``o_m_tlast`` high with ``i_m_tready`` low
+     - Ports
+   * - ``cg_port.cp_readback_phv``
+     - The second access cycle of a READBACK with ``i_pstrb[0]`` set, while
+       ``i_phv_valid`` is high, so a PHV waits at the head of the PHV port
+     - Ports
+   * - ``cg_port.cp_readback_out``
+     - The same READBACK cycle while an output beat waits (``o_m_tvalid``
+       high, ``i_m_tready`` low)
+     - Ports
+   * - ``cg_port.cp_commit_phv``
+     - The second access cycle of a COMMIT with ``i_pstrb[0]`` set, which
+       writes the table, in the same cycle as a PHV handshake
+     - Ports
+
+RFC 1624 (Computation of the Internet Checksum via Incremental Update),
+section 3, points out that ones-complement arithmetic has two zeros, 0x0000
+and 0xFFFF, and that an update must move between them correctly. The
+checksum points look at the field before the update (old) and as the model
+sends it (new). For the UDP checksum, old is C and the point is sampled only
+when C is not zero. For an IPv4 header checksum, old is the PHV value and the
+point is sampled only when the header as received sums to 0xFFFF, because
+only then is the rewrite an incremental update. The crossing follows the
+shorter way round the 16-bit circle from old to new.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Crossing
+     - Condition
+     - Example
+   * - Upward
+     - new < old and old - new > 0x8000, so the way passes from 0xFFFF to
+       0x0000
+     - 0xFFFE to 0x0002
+   * - Downward
+     - new > old and new - old > 0x8000, so the way passes from 0x0000 to
+       0xFFFF
+     - 0x0010 to 0xFFFF, a computed zero sent as 0xFFFF
+
+The test ``csum_wrap`` hits all four crossings with directed packets. Random
+traffic hits the UDP ones as well, because there C and m are random.
 
 Choices made where the specification is open
 --------------------------------------------
