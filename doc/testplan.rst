@@ -164,7 +164,9 @@ test list as ``make test``, pcap steps included. Each run writes its own data
 file, so parallel runs never share one. ``verilator_coverage --write`` merges
 them into ``$(BUILD)/cov/merged.dat``, and ``dv/scripts/coverage.py`` prints
 the figures of each unit and of the block and leaves annotated sources in
-``$(BUILD)/cov/annotated``.
+``$(BUILD)/cov/annotated``. Note that the instrumented binaries can draw other
+random values from the same seed than the ``make test`` binaries do, so the
+random tests do not repeat their ``make test`` traffic exactly.
 
 .. code-block:: sh
 
@@ -172,11 +174,11 @@ the figures of each unit and of the block and leaves annotated sources in
 
 The target fails in any of these cases:
 
-* a test fails, or a run writes no data file;
-* the block is below 90 % of its lines or below 90 % of its branches;
-* a bin of a cover point below was never hit, or a cover point in the data is
-  missing from the table below, or the other way round;
-* an exclusion matches no point, or matches a point that was hit.
+* A test fails, or a run writes no data file.
+* The block is below 90 % of its lines or below 90 % of its branches.
+* A bin of a cover point below was never hit, or a cover point in the data is
+  missing from the table below, or the other way round.
+* An exclusion matches no point, or matches a point that was hit.
 
 How figures are counted
 ~~~~~~~~~~~~~~~~~~~~~~~
