@@ -283,7 +283,7 @@ module gdp_payload_merger
 
   // Load the head on every pop and on a push into an empty skid, and the second entry on
   // every push, which keeps the tail arithmetic out of the clock enables. An entry that
-  // stays empty after such a load is read only in lanes that are never sent.
+  // stays empty after such a load is read only in lanes past the end of the packet.
   assign skid_head_load = (beat_fire & pop_head) | (skid_push & ~head_valid);
   assign skid_second_load = skid_push;
 
