@@ -193,10 +193,12 @@ module gdp_out_framer
   end
 
   // Drive the output stream from the head entry
+  // The buffer entries have no reset, so tlast and tuser are held low without a beat to keep
+  // them known from the first cycle after reset.
   assign o_m_tvalid = tvalid_r & i_rst_n;
   assign o_m_tdata  = entry_data[rd_ptr_r];
-  assign o_m_tlast  = head.last;
-  assign o_m_tuser  = |head.err;
+  assign o_m_tlast  = head.last & tvalid_r;
+  assign o_m_tuser  = |head.err & tvalid_r;
 
   always_comb begin
     for (int lane = 0; lane < BEAT_BYTES; lane++) begin
