@@ -18,7 +18,7 @@ UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique --build-jobs $(BUILD_JOBS)
 
-.PHONY: all lint elab test unit-bins top-bin synth mutants clean
+.PHONY: all lint elab test unit-bins top-bin synth mutants formal clean
 
 all: lint elab test
 
@@ -72,6 +72,11 @@ synth:
 	GDP_NETLIST=$(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v \
 	GDP_SDC=syn/constraint.sdc sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
 	@grep -q "^wns" $(BUILD)/synth/sta.log || { echo "synth: no timing summary"; exit 1; }
+
+# Run every SymbiYosys proof
+formal:
+	@mkdir -p $(BUILD)
+	TMPDIR=/tmp $(PYTHON) formal/run_formal.py --build $(BUILD) --jobs $(JOBS)
 
 # Run the planted faults
 mutants:

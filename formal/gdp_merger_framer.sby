@@ -1,0 +1,38 @@
+[tasks]
+count
+cover
+data
+progress
+
+[options]
+count: mode bmc
+data: mode bmc
+progress: mode bmc
+cover: mode cover
+cover: depth 8
+count: depth 8
+data: depth 7
+progress: depth 18
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+count: read_slang -D GDP_FORMAL --top gdp_merger_framer_formal gdp_pkg.sv gdp_clock_gate.sv gdp_fifo.sv gdp_payload_merger.sv gdp_out_framer.sv gdp_merger_framer_track.sv gdp_merger_framer_formal.sv
+cover: read_slang -D GDP_FORMAL --top gdp_merger_framer_formal gdp_pkg.sv gdp_clock_gate.sv gdp_fifo.sv gdp_payload_merger.sv gdp_out_framer.sv gdp_merger_framer_track.sv gdp_merger_framer_formal.sv
+data: read_slang -D GDP_FORMAL -D GDP_FORMAL_DATA --top gdp_merger_framer_formal gdp_pkg.sv gdp_clock_gate.sv gdp_fifo.sv gdp_payload_merger.sv gdp_out_framer.sv gdp_merger_framer_track.sv gdp_merger_framer_formal.sv
+progress: read_slang -D GDP_FORMAL -D GDP_FORMAL_PROGRESS -G QUEUE=4 -G MAX_BEATS=8 --top gdp_merger_framer_formal gdp_pkg.sv gdp_clock_gate.sv gdp_fifo.sv gdp_payload_merger.sv gdp_out_framer.sv gdp_merger_framer_track.sv gdp_merger_framer_formal.sv
+prep -top gdp_merger_framer_formal
+flatten
+formalff -declockgate
+memory_map -formal
+
+[files]
+../rtl/gdp_pkg.sv
+../rtl/gdp_clock_gate.sv
+../rtl/gdp_fifo.sv
+../rtl/gdp_payload_merger.sv
+../rtl/gdp_out_framer.sv
+../dv/sva/gdp_merger_framer_track.sv
+gdp_merger_framer_formal.sv

@@ -1,0 +1,150 @@
+#!/usr/bin/env python3
+"""Gerlach-DPRS proof runner."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+FORMAL = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(FORMAL)
+DONE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
+MARGIN = 60
+
+
+def read_list(path):
+    """Return (name, sby file, task, xfail) for each line of the proof list."""
+    proofs = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            xfail = words[-1] == "xfail"
+            if xfail:
+                words = words[:-1]
+            if len(words) != 3:
+                raise SystemExit("formal: bad line in %s: %s" % (path, line.strip()))
+            proofs.append((words[0], words[1], words[2], xfail))
+    return proofs
+
+
+def describe(sby, task):
+    """Read the engine, kind, depth and time limit of one task from its sby file."""
+    done = subprocess.run(["sby", "--dumpcfg", sby, task], cwd=FORMAL, capture_output=True,
+                          text=True, check=True)
+    section = None
+    options = {}
+    engines = []
+    for line in done.stdout.splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line.strip("[]")
+        elif line and section == "options":
+            key, _, value = line.partition(" ")
+            options[key] = value.strip()
+        elif line and section == "engines":
+            engines.append(line)
+    mode = options.get("mode", "")
+    engine = " ".join(engines)
+    depth = options.get("depth", "20")
+    if mode == "prove" and "pdr" in engine:
+        kind, depth = "unbounded (pdr)", "-"
+    elif mode == "prove":
+        kind = "unbounded (k-induction)"
+    elif mode == "bmc":
+        kind = "bounded"
+    else:
+        kind = mode
+    return engine, kind, depth, int(options.get("timeout", "0"))
+
+
+def run_proof(proof, build):
+    """Run one task and return its result word, seconds and log."""
+    name, sby, task, _ = proof
+    engine, kind, depth, limit = describe(sby, task)
+    workdir = os.path.join(build, name)
+    log = os.path.join(build, name + ".log")
+    command = ["sby", "-f", "-d", workdir, sby, task]
+    start = time.time()
+    if limit <= 0:
+        result = "ERROR"
+        output = "formal: no timeout option in %s task %s\n" % (sby, task)
+    else:
+        try:
+            done = subprocess.run(command, cwd=FORMAL, capture_output=True, text=True,
+                                  timeout=limit + MARGIN)
+            output = done.stdout + done.stderr
+            found = DONE.findall(output)
+            result = found[-1][0] if found else "ERROR"
+            if result == "PASS" and (done.returncode != 0 or found[-1][1] != "0"):
+                result = "ERROR"
+        except subprocess.TimeoutExpired as expired:
+            output = expired.stdout or ""
+            if isinstance(output, bytes):
+                output = output.decode(errors="replace")
+            output += "\nformal: wall-clock time-out after %d s\n" % (limit + MARGIN)
+            result = "TIMEOUT"
+    with open(log, "w") as handle:
+        handle.write("$ (cd formal && " + " ".join(command) + ")\n" + output)
+    return name, engine, kind, depth, result, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", default="", help="run proofs whose name contains this")
+    options = parser.parse_args()
+    build = os.path.join(os.path.abspath(options.build), "formal")
+    os.makedirs(build, exist_ok=True)
+
+    proofs = read_list(os.path.join(FORMAL, "proofs.txt"))
+    if options.only:
+        proofs = [proof for proof in proofs if options.only in proof[0]]
+    if not proofs:
+        print("formal: no proof found")
+        print("0 passed, 1 failed")
+        return 1
+
+    # Run the proofs and report each as it ends
+    print("formal: %d proofs on %d jobs" % (len(proofs), options.jobs), flush=True)
+    print("%-6s %-20s %-18s %-24s %5s %8s" % ("result", "proof", "engine", "kind", "depth",
+                                             "time"), flush=True)
+    passed = failed = expected = unexpected = 0
+    xfails = {proof[0] for proof in proofs if proof[3]}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run_proof, proof, build) for proof in proofs]
+        for future in concurrent.futures.as_completed(futures):
+            name, engine, kind, depth, result, seconds, log = future.result()
+            word = result
+            if name in xfails:
+                if result == "FAIL":
+                    word = "XFAIL"
+                    expected += 1
+                elif result == "PASS":
+                    word = "XPASS"
+                    unexpected += 1
+                else:
+                    failed += 1
+            elif result == "PASS":
+                passed += 1
+            else:
+                failed += 1
+            print("%-6s %-20s %-18s %-24s %5s %6.1f s" % (word, name, engine, kind, depth,
+                                                         seconds), flush=True)
+            if word not in ("PASS", "XFAIL"):
+                print("       log: %s" % os.path.relpath(log, ROOT), flush=True)
+
+    print("formal: %d known failures (doc/known_issues.rst), %d unexpected passes"
+          % (expected, unexpected))
+    failed += unexpected
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
