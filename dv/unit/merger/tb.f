@@ -1,5 +1,7 @@
 rtl/gdp_pkg.sv
 rtl/gdp_fifo.sv
 rtl/gdp_payload_merger.sv
+dv/sva/gdp_fifo_track.sv
+dv/sva/gdp_fifo_sva.sv
 dv/unit/merger/tb_merger_pkg.sv
 dv/unit/merger/tb_merger.sv

@@ -1,0 +1,138 @@
+// Register file concurrent assertions
+
+module gdp_apb_regs_sva
+  import gdp_pkg::*;
+(
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_psel,
+    input logic                     i_penable,
+    input logic                     i_pwrite,
+    input logic  [  APB_ADDR_W-1:0] i_paddr,
+    input logic  [  APB_DATA_W-1:0] i_pwdata,
+    input logic  [             3:0] i_pstrb,
+    input logic                     i_pready,
+    input logic                     i_pslverr,
+    input logic                     i_active_bank,
+    input prog_t                    i_rb_prog,
+    input logic                     i_wr_en,
+    input logic  [TABLE_ADDR_W-1:0] i_wr_addr,
+    input prog_t                    i_wr_prog,
+
+    // Staging buffer named by the induction lemmas
+    input logic    [NUM_SLOTS-1:0][21:0] i_stage_slot,
+    input policy_t                       i_stage_policy
+);
+
+  localparam logic [APB_ADDR_W-3:0] REG_COMMIT = 10'h010;
+
+  logic                 access;
+  logic                 commit_end;
+  logic [          1:0] wait_count;
+  logic                 bank;
+  logic [NUM_SLOTS-1:0] rules_ok;
+  logic [NUM_SLOTS-1:0] staged_ok;
+  logic [NUM_SLOTS-1:0] written_ok;
+  logic [NUM_SLOTS-1:0] policy_ok;
+
+  // Follow every staged slot
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    logic    [1:0] wait_slot;
+    logic          bank_slot;
+    logic          used;
+    logic    [7:0] base;
+    logic    [6:0] len;
+    logic    [4:0] index;
+    logic          push;
+    logic          pop;
+    policy_t       policy;
+    slot_t         written;
+
+    gdp_apb_regs_track u_track (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_psel    (i_psel),
+        .i_penable (i_penable),
+        .i_pwrite  (i_pwrite),
+        .i_paddr   (i_paddr),
+        .i_pwdata  (i_pwdata),
+        .i_pstrb   (i_pstrb),
+        .i_pready  (i_pready),
+        .i_pslverr (i_pslverr),
+        .i_rb_prog (i_rb_prog),
+        .i_slot    (SLOT_W'(s)),
+        .o_wait    (wait_slot),
+        .o_bank    (bank_slot),
+        .o_swap    (),
+        .o_used    (used),
+        .o_base    (base),
+        .o_len     (len),
+        .o_index   (index),
+        .o_push    (push),
+        .o_pop     (pop),
+        .o_policy  (policy),
+        .o_rules_ok(rules_ok[s])
+    );
+
+    assign written = i_wr_prog.slots[s];
+    assign staged_ok[s] = (i_stage_slot[s] == {pop, push, index, len, base});
+    assign policy_ok[s] = (i_stage_policy == policy);
+    assign written_ok[s] = (i_wr_prog.policy == policy) && (written.base == base)
+        && (written.len_m1 == 6'(len - 7'd1)) && (written.index == index)
+        && (written.push == push) && (written.pop == pop);
+
+    if (s == 0) begin : g_first
+      assign wait_count = wait_slot;
+      assign bank = bank_slot;
+    end
+  end
+
+  assign access = i_psel & i_penable;
+  assign commit_end = access && i_pwrite && i_paddr[APB_ADDR_W-1:2] == REG_COMMIT && i_pstrb[0]
+      && wait_count == 2'd1;
+
+  // Check the properties
+  a_ready_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access && !i_pready |-> wait_count != 2'd2);
+  a_bank_model :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active_bank == bank);
+  a_write_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_en |-> i_wr_addr[TABLE_ADDR_W-1] == !bank);
+  a_write_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_en |-> commit_end && i_pready && !i_pslverr
+          && i_wr_addr[PROG_IDX_W-1:0] == i_pwdata[PROG_IDX_W-1:0]);
+  a_write_rules :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> &rules_ok);
+  a_write_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> &written_ok);
+
+  // Check the induction lemmas
+  a_staged_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &staged_ok);
+  a_staged_policy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &policy_ok);
+
+endmodule
+
+bind gdp_apb_regs gdp_apb_regs_sva u_apb_regs_sva (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_psel        (i_psel),
+    .i_penable     (i_penable),
+    .i_pwrite      (i_pwrite),
+    .i_paddr       (i_paddr),
+    .i_pwdata      (i_pwdata),
+    .i_pstrb       (i_pstrb),
+    .i_pready      (o_pready),
+    .i_pslverr     (o_pslverr),
+    .i_active_bank (o_active_bank),
+    .i_rb_prog     (i_rb_prog),
+    .i_wr_en       (o_wr_en),
+    .i_wr_addr     (o_wr_addr),
+    .i_wr_prog     (o_wr_prog),
+    .i_stage_slot  (stage_slot_r),
+    .i_stage_policy(stage_policy_r)
+);
