@@ -1,8 +1,8 @@
 Known issues
 ============
 
-Every test in ``make test`` passes, and no test is listed here as a known
-failure. The items below are targets that are not yet met or not yet measured,
+Every test in ``make test`` and every proof in ``make formal`` passes, and no
+test or proof is listed here as a known failure. The items below are targets that are not yet met or not yet measured,
 and checks that are not built yet. Each has its reason.
 
 .. list-table::
@@ -14,10 +14,18 @@ and checks that are not built yet. Each has its reason.
    * - ``make coverage`` is not built
      - Line, branch and cover-point coverage joins the flow in a later release.
        No coverage figure is claimed
-   * - ``make formal`` is not built
-     - No SymbiYosys proof has been written yet. The ordering, no-loss and
-       progress properties are checked only in simulation, as concurrent
-       assertions and by the scoreboard
+   * - The merger and framer proofs are bounded
+     - ``merger_count``, ``merger_data`` and ``merger_progress`` reach depths 8,
+       7 and 18 in ``make formal``. abc pdr did not close the count or the
+       progress proof within 4 minutes at full width, and no induction lemmas
+       on the merger's internals have been written.
+       Longer orderings of packets are checked only in simulation, by the
+       concurrent twins and the scoreboard
+   * - No formal cover reaches a table write
+     - A passed COMMIT needs all 32 staged slots written after reset, about 70
+       cycles, which is beyond a cover run of reasonable length. The write
+       properties of ``apb_commit`` are exercised by ``unit/apb`` in
+       simulation
    * - ``make pnr`` is not built
      - No layout has been run, so there is no routed timing, no hold check at
        the fast corner and no gate-level simulation of the netlist from X.

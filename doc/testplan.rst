@@ -147,6 +147,168 @@ match the model, COMMIT must take two access cycles, READBACK three and every
 other access one, ``o_phv_ready`` must be low in the second READBACK cycle, and
 a read of a register whose value the model knows must return it.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof listed in ``formal/proofs.txt``,
+two at a time by default (``JOBS``), with build folders under
+``$(BUILD)/formal``. Each proof prints its name, engine, kind, depth, result
+and run time as it ends. The target fails on any result other than PASS, so a
+counterexample, an undecided induction, an error or a time-out stops it. A
+proof marked ``xfail`` in the list counts as a known failure only when it
+ends with a counterexample, and it is then listed in ``known_issues.rst``.
+Every task carries its own ``timeout`` in its ``.sby`` file.
+
+Each harness in ``formal/`` instantiates the units, models their neighbours
+with assumptions and states its properties as immediate assertions, because
+Yosys takes no SVA implication or sequence through ``read_slang``. The design
+is read with ``read_slang -D GDP_FORMAL``, which also defines ``SYNTHESIS``,
+so the units' own concurrent assertions are not part of the proofs. A unit
+with a clock gate is flattened and passed through ``formalff -declockgate``,
+which clocks the gated registers from ``i_clk`` with the gate's enable as a
+load enable. The harness holds ``i_test_enable`` low, because scan shift is
+not functional operation. The reset is asserted in the first cycle of every
+trace.
+
+The observers in ``dv/sva/*_track.sv`` count handshakes and follow one packet,
+entry or slot that the solver picks. Simulation and the proofs share them. In
+a proof the pick is a free input, and in simulation every item is picked
+while none is followed.
+
+The smtbmc engines use bitwuzla. Yices is not used, because yices 2.7.0
+answered sat to an unsat bit-vector query from the merger harness (a 64-bit
+``k & (k + 1)`` over a byte-enable mask).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 12 16 24
+
+   * - Proof
+     - Properties
+     - Engine
+     - Kind
+     - Reduced
+   * - ``fifo_full``
+     - ``gdp_fifo``: the n-th pop returns the n-th push, and ``o_level``,
+       ``o_empty`` and ``o_full`` match the handshake count
+     - smtbmc
+     - unbounded, k-induction depth 3
+     - None, 16 entries of 2 bits as in the merger
+   * - ``fifo_odd``
+     - The same properties on 5 entries of 3 bits, so the address wraps short
+       of a power of two
+     - abc pdr
+     - unbounded
+     - Size
+   * - ``xbar_beats``
+     - ``gdp_hdr_xbar``: one beat for H of 0 to 64 and ``ceil(H/64)`` above,
+       ``first`` on the first beat only, ``last`` on the last beat only, the
+       head's control on every beat, a head taken only with its last beat
+       and never without a head, a waiting beat held
+     - abc pdr
+     - unbounded
+     - The gathered data is not checked. The map fields other than
+       ``hdr_len`` are free
+   * - ``apb_commit``
+     - ``gdp_apb_regs``: ``o_pready`` by the third access cycle, a table write
+       only in the second cycle of a COMMIT with ``i_pstrb[0]`` that ends
+       without error, into the shadow bank, at the program number written,
+       with a word equal to the staged program, and only when the staged
+       program passes rules R1 to R5
+     - smtbmc
+     - unbounded, k-induction depth 4
+     - One staged slot is followed, picked by the solver. ``i_rb_prog`` is
+       free
+   * - ``table_bank``
+     - ``gdp_apb_regs`` with ``gdp_prog_table``: the word that a packet sees
+       on ``o_prog`` from the cycle after its PHV handshake until the next
+       handshake is the entry of the bank active at its handshake, with SWAP,
+       COMMIT and READBACK in any cycle
+     - smtbmc
+     - unbounded, k-induction depth 5
+     - Program reads are addressed as in ``gdp_top``
+   * - ``merger_count``
+     - ``gdp_payload_merger`` with ``gdp_out_framer``: per packet, in order,
+       the merged bytes are H + max(L - P, 0) and the bytes sent are that
+       cut at MAX_LEN, an empty packet is dropped, every beat but the last is
+       full and the last has lanes 0 to n - 1. A zero-byte merger beat and a
+       drop never come in the middle of a packet
+     - smtbmc
+     - bounded, depth 8
+     - At most 2 packets announced and not yet through their header, input
+       packets of at most 3 beats, last-beat byte enables on lanes 0 to n - 1,
+       one MAX_LEN per run
+   * - ``merger_data``
+     - Every byte of a packet's output beats is the header byte or payload
+       byte that the specification puts there
+     - smtbmc
+     - bounded, depth 7
+     - As ``merger_count``. Data carries one marked header byte and one marked
+       payload byte in bit 0 and zero elsewhere. P, H and the last-beat byte
+       count are multiples of 16 (the count 16, 32, 48 or 64)
+   * - ``merger_progress``
+     - A beat moves from the merger to the framer or out of the block, or an
+       empty packet is dropped, within 8 cycles counted while the header
+       source and the payload source both offer and the sink was ready in one
+       of the last 3 cycles
+     - smtbmc
+     - bounded, depth 18
+     - At most 4 packets announced and not yet through their header, input
+       packets of at most 8 beats, last-beat byte enables on lanes 0 to n - 1,
+       one MAX_LEN per run
+   * - ``fifo_cover``, ``xbar_cover``, ``apb_cover``, ``table_cover``,
+       ``merger_cover``
+     - Cover statements that show the assumptions leave the checked cases
+       reachable: a full FIFO, a three-beat header, a refused COMMIT, a second
+       SWAP, a packet read in a SWAP cycle and held over a READBACK, packets
+       checked, cut and dropped
+     - smtbmc
+     - cover, depth 8 to 14
+     - As the matching proof
+
+The merger and framer proofs are bounded because abc pdr did not close them
+within minutes at full width. A passed COMMIT needs
+all 32 slots written first, about 70 cycles, so no cover reaches a table write.
+The write properties are exercised in simulation, where ``unit/apb`` commits
+programs with the twins compiled in.
+
+The induction lemmas name a few registers inside the units:
+``wr_addr_r``, ``rd_addr_r`` and ``mem_r`` of ``gdp_fifo``, ``stage_slot_r``
+and ``stage_policy_r`` of ``gdp_apb_regs``, and ``pkt_read_r``,
+``capture_r`` and the model array and read register of ``gdp_rf_1r1w`` in
+``gdp_prog_table``. ``table_bank`` also takes its expected word from that
+array. Each lemma is an assertion that is proved with the rest.
+
+Every property also stands as a concurrent assertion in a bind file under
+``dv/sva/``, with the same name, and runs in Verilator under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Bind file
+     - Bound into
+     - Test builds
+   * - ``gdp_fifo_sva.sv``
+     - ``gdp_fifo``
+     - ``unit/merger``, ``top``
+   * - ``gdp_hdr_xbar_sva.sv``
+     - ``gdp_hdr_xbar``
+     - ``unit/xbar``, ``top``
+   * - ``gdp_apb_regs_sva.sv``
+     - ``gdp_apb_regs``
+     - ``unit/apb``, ``top``
+   * - ``gdp_prog_table_sva.sv``
+     - ``gdp_top``
+     - ``top``
+   * - ``gdp_merger_framer_sva.sv``
+     - ``gdp_top``
+     - ``top``
+
+In simulation the merger twin checks one header byte and one payload byte of
+each followed packet against the bytes recorded at their input handshakes,
+where the proof checks every lane against the marked bytes.
+
 Choices made where the specification is open
 --------------------------------------------
 
