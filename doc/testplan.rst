@@ -151,8 +151,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys proof listed in ``formal/proofs.txt``,
-two at a time by default (``JOBS``), with build folders under
-``$(BUILD)/formal``. Each proof prints its name, engine, kind, depth, result
+``JOBS`` at a time, with build folders under ``$(BUILD)/formal``. Each proof prints its name, engine, kind, depth, result
 and run time as it ends. The target fails on any result other than PASS, so a
 counterexample, an undecided induction, an error or a time-out stops it. A
 proof marked ``xfail`` in the list counts as a known failure only when it
@@ -189,7 +188,7 @@ answered sat to an unsat bit-vector query from the merger harness (a 64-bit
      - Kind
      - Reduced
    * - ``fifo_full``
-     - ``gdp_fifo``: the n-th pop returns the n-th push, and ``o_level``,
+     - In ``gdp_fifo`` the n-th pop returns the n-th push, and ``o_level``,
        ``o_empty`` and ``o_full`` match the handshake count
      - smtbmc
      - unbounded, k-induction depth 3
@@ -201,36 +200,36 @@ answered sat to an unsat bit-vector query from the merger harness (a 64-bit
      - unbounded
      - Size
    * - ``xbar_beats``
-     - ``gdp_hdr_xbar``: one beat for H of 0 to 64 and ``ceil(H/64)`` above,
-       ``first`` on the first beat only, ``last`` on the last beat only, the
-       head's control on every beat, a head taken only with its last beat
-       and never without a head, a waiting beat held
+     - ``gdp_hdr_xbar`` sends one beat for H of 0 to 64 and ``ceil(H/64)`` above,
+       with ``first`` on the first beat only, ``last`` on the last beat only
+       and the head's control on every beat. A head is taken only with its
+       last beat and never without a head, and a waiting beat is held
      - abc pdr
      - unbounded
      - The gathered data is not checked. The map fields other than
        ``hdr_len`` are free
    * - ``apb_commit``
-     - ``gdp_apb_regs``: ``o_pready`` by the third access cycle, a table write
-       only in the second cycle of a COMMIT with ``i_pstrb[0]`` that ends
-       without error, into the shadow bank, at the program number written,
-       with a word equal to the staged program, and only when the staged
-       program passes rules R1 to R5
+     - ``gdp_apb_regs`` raises ``o_pready`` by the third access cycle. It
+       writes the table only in the second cycle of a COMMIT with
+       ``i_pstrb[0]`` that ends without error, into the shadow bank, at the
+       program number written, with a word equal to the staged program, and
+       only when the staged program passes rules R1 to R5
      - smtbmc
      - unbounded, k-induction depth 4
      - One staged slot is followed, picked by the solver. ``i_rb_prog`` is
        free
    * - ``table_bank``
-     - ``gdp_apb_regs`` with ``gdp_prog_table``: the word that a packet sees
-       on ``o_prog`` from the cycle after its PHV handshake until the next
+     - With ``gdp_apb_regs`` and ``gdp_prog_table``, the word that a packet
+       sees on ``o_prog`` from the cycle after its PHV handshake until the next
        handshake is the entry of the bank active at its handshake, with SWAP,
        COMMIT and READBACK in any cycle
      - smtbmc
      - unbounded, k-induction depth 5
      - Program reads are addressed as in ``gdp_top``
    * - ``merger_count``
-     - ``gdp_payload_merger`` with ``gdp_out_framer``: per packet, in order,
-       the merged bytes are H + max(L - P, 0) and the bytes sent are that
-       cut at MAX_LEN, an empty packet is dropped, every beat but the last is
+     - With ``gdp_payload_merger`` and ``gdp_out_framer``, per packet and in
+       order, the merged bytes are H + max(L - P, 0) and the bytes sent are
+       that cut at MAX_LEN, an empty packet is dropped, every beat but the last is
        full and the last has lanes 0 to n - 1. A zero-byte merger beat and a
        drop never come in the middle of a packet
      - smtbmc
@@ -266,9 +265,9 @@ answered sat to an unsat bit-vector query from the merger harness (a 64-bit
      - cover, depth 8 to 14
      - As the matching proof
 
-The merger and framer proofs are bounded because abc pdr did not close them
-within minutes at full width. A passed COMMIT needs
-all 32 slots written first, about 70 cycles, so no cover reaches a table write.
+The merger and framer proofs are bounded. abc pdr did not close the count or
+the progress proof within 4 minutes at full width. A passed COMMIT needs all
+32 slots written first, about 70 cycles, so no cover reaches a table write.
 The write properties are exercised in simulation, where ``unit/apb`` commits
 programs with the twins compiled in.
 
@@ -308,6 +307,56 @@ Every property also stands as a concurrent assertion in a bind file under
 In simulation the merger twin checks one header byte and one payload byte of
 each followed packet against the bytes recorded at their input handshakes,
 where the proof checks every lane against the marked bytes.
+
+The last run of ``make formal`` (``JOBS=2``, 8 cores shared with other
+builds) gave the results below, 2 minutes 24 seconds in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20
+
+   * - Proof
+     - Result
+     - Time (s)
+   * - ``fifo_full``
+     - PASS
+     - 1.1
+   * - ``fifo_odd``
+     - PASS
+     - 9.8
+   * - ``fifo_cover``
+     - PASS
+     - 1.0
+   * - ``xbar_beats``
+     - PASS
+     - 14.3
+   * - ``xbar_cover``
+     - PASS
+     - 12.8
+   * - ``apb_commit``
+     - PASS
+     - 10.5
+   * - ``apb_cover``
+     - PASS
+     - 14.5
+   * - ``table_bank``
+     - PASS
+     - 14.3
+   * - ``table_cover``
+     - PASS
+     - 3.8
+   * - ``merger_count``
+     - PASS
+     - 56.4
+   * - ``merger_data``
+     - PASS
+     - 35.6
+   * - ``merger_progress``
+     - PASS
+     - 64.8
+   * - ``merger_cover``
+     - PASS
+     - 19.4
 
 Choices made where the specification is open
 --------------------------------------------
