@@ -21,7 +21,7 @@ COV_FLAGS ?=
 BIN_JOBS ?= 4
 COV_BUILD := $(BUILD)/cov
 
-.PHONY: all lint elab test unit-bins top-bin coverage synth mutants clean
+.PHONY: all lint elab test unit-bins top-bin coverage synth formal mutants clean
 
 all: lint elab test
 
@@ -87,6 +87,11 @@ synth:
 	@grep -q "^wns" $(BUILD)/synth/sta.log || { echo "synth: no timing summary"; exit 1; }
 	@grep -q "^sta: no port-to-port path" $(BUILD)/synth/sta.log || \
 	  { echo "synth: port-to-port check failed or did not run"; exit 1; }
+
+# Run every SymbiYosys proof
+formal:
+	@mkdir -p $(BUILD)
+	TMPDIR=/tmp $(PYTHON) formal/run_formal.py --build $(BUILD) --jobs $(JOBS)
 
 # Run the planted faults
 mutants:
