@@ -120,6 +120,7 @@ module gdp_merger_framer_formal
   gdp_payload_merger u_merger (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_test_enable(1'b0),
       .i_offset_push(i_offset_push),
       .i_offset     (i_offset),
       .o_offset_full(offset_full),
@@ -139,20 +140,21 @@ module gdp_merger_framer_formal
   );
 
   gdp_out_framer u_framer (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_max_len   (max_len_r),
-      .i_beat_valid(beat_valid),
-      .i_beat      (beat),
-      .o_beat_ready(beat_ready),
-      .o_m_tvalid  (m_tvalid),
-      .i_m_tready  (i_m_tready),
-      .o_m_tdata   (m_tdata),
-      .o_m_tkeep   (m_tkeep),
-      .o_m_tlast   (m_tlast),
-      .o_m_tuser   (m_tuser),
-      .o_event     (frame_event),
-      .o_idle      (framer_idle)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_enable(1'b0),
+      .i_max_len    (max_len_r),
+      .i_beat_valid (beat_valid),
+      .i_beat       (beat),
+      .o_beat_ready (beat_ready),
+      .o_m_tvalid   (m_tvalid),
+      .i_m_tready   (i_m_tready),
+      .o_m_tdata    (m_tdata),
+      .o_m_tkeep    (m_tkeep),
+      .o_m_tlast    (m_tlast),
+      .o_m_tuser    (m_tuser),
+      .o_event      (frame_event),
+      .o_idle       (framer_idle)
   );
 
   gdp_merger_framer_track #(
