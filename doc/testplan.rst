@@ -423,7 +423,7 @@ answered sat to an unsat bit-vector query from the merger harness (a 64-bit
        program number written, with a word equal to the staged program, and
        only when the staged program passes rules R1 to R5
      - smtbmc
-     - unbounded, k-induction depth 4
+     - unbounded, k-induction depth 8
      - One staged slot is followed, picked by the solver. ``i_rb_prog`` is
        free
    * - ``table_bank``
@@ -484,7 +484,12 @@ The induction lemmas name a few registers inside the units:
 and ``stage_policy_r`` of ``gdp_apb_regs``, and ``pkt_read_r``,
 ``capture_r`` and the model array and read register of ``gdp_rf_1r1w`` in
 ``gdp_prog_table``. ``table_bank`` also takes its expected word from that
-array. Each lemma is an assertion that is proved with the rest.
+array. ``apb_commit`` and ``table_bank`` also tie the registered response of
+``gdp_apb_regs`` (``pready_r``, ``commit_write_r``, ``readback_read_r`` and
+``readback_load_r``) to the phase of the access, because without that an
+induction step can start in a plain access with ``o_pready`` low. Each lemma is
+an assertion that is proved with the rest. The response lemmas are stated in
+the harnesses only and have no concurrent twin.
 
 Every property also stands as a concurrent assertion in a bind file under
 ``dv/sva/``, with the same name, and runs in Verilator under ``make test``.

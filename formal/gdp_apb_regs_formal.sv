@@ -64,6 +64,7 @@ module gdp_apb_regs_formal
   logic                                       access;
   logic                                       commit_end;
   slot_t                                      written;
+  logic                                       command_setup;
 
   gdp_apb_regs u_dut (
       .i_clk        (i_clk),
@@ -174,9 +175,21 @@ module gdp_apb_regs_formal
     end
   end
 
-  // Induction lemmas on the staging buffer
+  // Induction lemmas on the staging buffer and the registered response
+  assign command_setup = request_r.write && request_r.strobe[0]
+      && (request_r.addr[APB_ADDR_W-1:2] == REG_COMMIT
+          || request_r.addr[APB_ADDR_W-1:2] == REG_READBACK);
+
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
+      a_wait_read : assert (!u_dut.readback_read_r || !u_dut.pready_r);
+      a_commit_ends : assert (!u_dut.commit_write_r || u_dut.pready_r);
+      a_readback_ends : assert (!u_dut.readback_load_r || u_dut.pready_r);
+      a_wait_cause : assert (u_dut.pready_r || u_dut.readback_read_r || (setup_r && command_setup));
+      a_setup_idle :
+      assert (!setup_r
+          || (!u_dut.commit_write_r && !u_dut.readback_read_r && !u_dut.readback_load_r));
+      a_setup_ready : assert (!setup_r || u_dut.pready_r == !command_setup);
       a_staged_slot : assert (u_dut.stage_slot_r[slot_r] == {pop, push, index, len, base});
       a_staged_policy : assert (u_dut.stage_policy_r == policy);
     end

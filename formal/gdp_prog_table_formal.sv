@@ -20,6 +20,9 @@ module gdp_prog_table_formal
     input logic                          i_pick
 );
 
+  localparam logic [APB_ADDR_W-3:0] REG_COMMIT = 10'h010;
+  localparam logic [APB_ADDR_W-3:0] REG_READBACK = 10'h011;
+
   // Request fields held through an access
   typedef struct packed {
     logic                  write;
@@ -33,6 +36,7 @@ module gdp_prog_table_formal
   logic                                       waiting_r;
   request_t                                   request;
   request_t                                   request_r;
+  logic                                       command_setup;
   logic                                       access;
   logic                                       fire;
   logic     [TABLE_ADDR_W-1:0]                entry_addr;
@@ -186,9 +190,22 @@ module gdp_prog_table_formal
     end
   end
 
-  // Induction lemmas on the read register and the capture register
+  // Induction lemmas on the read register, the capture register and the registered response
+  assign command_setup = request_r.write && request_r.strobe[0]
+      && (request_r.addr[APB_ADDR_W-1:2] == REG_COMMIT
+          || request_r.addr[APB_ADDR_W-1:2] == REG_READBACK);
+
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
+      a_wait_read : assert (!u_apb_regs.readback_read_r || !u_apb_regs.pready_r);
+      a_commit_ends : assert (!u_apb_regs.commit_write_r || u_apb_regs.pready_r);
+      a_readback_ends : assert (!u_apb_regs.readback_load_r || u_apb_regs.pready_r);
+      a_wait_cause :
+      assert (u_apb_regs.pready_r || u_apb_regs.readback_read_r || (setup_r && command_setup));
+      a_setup_idle :
+      assert (!setup_r || (!u_apb_regs.commit_write_r && !u_apb_regs.readback_read_r
+          && !u_apb_regs.readback_load_r));
+      a_setup_ready : assert (!setup_r || u_apb_regs.pready_r == !command_setup);
       a_read_word :
       assert (!(serving && u_prog_table.pkt_read_r)
           || u_prog_table.u_array.g_model.rdata_r[PROG_BITS-1:0] == expect_prog);
