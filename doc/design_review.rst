@@ -7,7 +7,9 @@ the plan, the fix that the design carries, and the test or run that covers it.
 Findings DR-1 to DR-11 come from the first review. SR-1 to SR-4 come from a
 second reading of the plan, and each of them held for the plan as written.
 Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
-``unit/<unit>`` from ``dv/unit``).
+``unit/<unit>`` from ``dv/unit``). Proofs are tasks of ``make formal`` and
+cover points are bins that ``make coverage`` requires, both listed in the test
+plan.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +30,8 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
        beats it needs
      - ``top/random`` (stalls and backpressure), ``top/zero_idle``
        (back-to-back 64- and 65-byte frames), the throughput phases of
-       ``unit/merger``
+       ``unit/merger``, proofs ``merger_progress`` and ``xbar_beats``, cover
+       point ``cg_port.cp_tlast_held``
    * - DR-2
      - Reset of the block alone in mid-traffic leaves the packet buffer
        offering a stale tail, and every later PHV pairs with the wrong payload
@@ -43,7 +46,8 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
      - medium
      - Sent as 0xFFFF and the packet is marked in error (UDP_ZERO)
      - ``top/pcap`` directed cases ``ipv6_zero_tunnel`` and the tunnel-clear
-       zero case, ``top/kat`` zero rules, ``unit/updater``
+       zero case, ``top/kat`` zero rules, ``unit/updater``, cover point
+       ``cg_ipv6_zero.cp_tunnel``
    * - DR-4
      - With H = 0 and P = 255 the merger drops three beats before output
        beat 0, so the latency depends on P
@@ -51,7 +55,7 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
      - P enters an offset queue at the handshake and the input stage drops
        leading beats ahead of the merger
      - ``top/latency``: 10 cycles for every P in 0, 63, 64, 132, 255 and H in
-       0, 42, 64, 192
+       0, 42, 64, 192, cover point ``cg_packet.x_lane_beats``
    * - DR-5
      - A shim after UDP, or VXLAN encapsulation with the outer UDP slot named,
        leaves the shim bytes out of the checksum
@@ -65,14 +69,16 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
        and UDP length 42 instead of 58 and 38
      - medium
      - Growth behind a slot counts only bytes pushed or popped after it
-     - ``top/pcap`` directed ``vlan_push_shim``, ``unit/decoder``
+     - ``top/pcap`` directed ``vlan_push_shim``, ``unit/decoder``, cover point
+       ``cg_packet.cp_growth``
    * - DR-7
      - Routed VXLAN encapsulation with an inner TTL decrement leaves the inner
        IPv4 header summing to 0xFEFF
      - medium
      - Two IPv4 policy slots, each with its own checksum and length bits
      - ``top/pcap`` directed ``vxlan_encap_routed*``, both headers checked by
-       tshark
+       tshark, cover point ``cg_checksum.x_field_crossing`` (IPv4 header
+       checksum rewrites)
    * - DR-8
      - A packet waits during a long sink stall while a READBACK uses the read
        port, and the packet is decoded with the shadow entry
@@ -80,7 +86,9 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
      - The packet's program word is held in a capture register that a
        readback never loads
      - ``top/readback_stall``, the capture test in ``unit/framer``, and the
-       array model that drives X after a cycle with no read
+       array model that drives X after a cycle with no read, proof
+       ``table_bank``, cover points ``cg_port.cp_readback_phv`` and
+       ``cg_port.cp_readback_out``
    * - DR-9
      - A 9,216-byte input with a push passes a MAX_LEN of 9,216, and a 64-byte
        input with 128 bytes pushed needs three beats
@@ -88,7 +96,8 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
      - The idle-cycle target is over input lengths, MAX_LEN resets to 9,344,
        and line rate is judged at the output length
      - ``top/zero_idle``, which includes 9,216-byte inputs with 128 bytes
-       pushed and checks that none is cut
+       pushed and checks that none is cut, cover points ``cg_packet.cp_growth``
+       (128 pushed) and ``cg_packet.cp_max_len_cut``
    * - DR-10
      - The stall enables drive about 19,000 flops through hold multiplexers
      - medium
@@ -125,8 +134,9 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
      - high
      - The control rides with the header beats, and every packet, H = 0
        included, sends at least one beat
-     - ``top/kat`` and ``top/latency`` with H = 192, ``unit/xbar`` with
-       hdr_len 192
+     - ``top/kat`` and ``top/latency`` with H = 192, ``unit/xbar`` with hdr_len
+       192, proof ``xbar_beats``, cover points ``cg_packet.cp_beats`` and
+       ``cg_packet.cp_hdr_len``
    * - SR-3
      - A TCP packet encapsulated in VXLAN gets a wrong outer UDP checksum,
        because the covered sum was defined with protocol 17 only
@@ -141,4 +151,6 @@ Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
      - medium
      - Commit rule R4: the PH slot is used, starts on an even byte and holds
        the addresses (40 bytes for IPv6, 20 for IPv4)
-     - ``unit/apb`` (R4 boundary cases), ``top/regs`` (R4 breaks)
+     - ``unit/apb`` (R4 boundary cases), ``top/regs`` (R4 breaks), proof
+       ``apb_commit`` (a table word is written only by a COMMIT whose rules
+       passed)

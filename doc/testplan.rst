@@ -521,8 +521,8 @@ In simulation the merger twin checks one header byte and one payload byte of
 each followed packet against the bytes recorded at their input handshakes,
 where the proof checks every lane against the marked bytes.
 
-The last run of ``make formal`` (``JOBS=2``, 8 cores shared with other
-builds) gave the results below, 2 minutes 24 seconds in all.
+The last run of ``make formal`` (``JOBS=3``, on 8 cores shared with a layout
+and a synthesis run) gave the results below, about 4 minutes in all.
 
 .. list-table::
    :header-rows: 1
@@ -533,43 +533,43 @@ builds) gave the results below, 2 minutes 24 seconds in all.
      - Time (s)
    * - ``fifo_full``
      - PASS
-     - 1.1
+     - 1.5
    * - ``fifo_odd``
      - PASS
-     - 9.8
+     - 18.0
    * - ``fifo_cover``
      - PASS
-     - 1.0
+     - 1.6
    * - ``xbar_beats``
      - PASS
-     - 14.3
+     - 27.7
    * - ``xbar_cover``
      - PASS
-     - 12.8
+     - 19.6
    * - ``apb_commit``
      - PASS
-     - 10.5
+     - 34.3
    * - ``apb_cover``
      - PASS
-     - 14.5
+     - 27.1
    * - ``table_bank``
      - PASS
-     - 14.3
+     - 19.1
    * - ``table_cover``
      - PASS
-     - 3.8
+     - 6.6
    * - ``merger_count``
      - PASS
-     - 56.4
+     - 118.2
    * - ``merger_data``
      - PASS
-     - 35.6
+     - 86.4
    * - ``merger_progress``
      - PASS
-     - 64.8
+     - 97.6
    * - ``merger_cover``
      - PASS
-     - 19.4
+     - 25.6
 
 Choices made where the specification is open
 --------------------------------------------
