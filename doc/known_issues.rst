@@ -2,8 +2,9 @@ Known issues
 ============
 
 Every test in ``make test`` and every proof in ``make formal`` passes, and no
-test or proof is listed here as a known failure. The items below are targets that are not yet met or not yet measured,
-and checks that are not built yet. Each has its reason.
+test or proof is listed here as a known failure. The items below are targets
+that are not yet met or not yet measured, checks that are not complete, and
+weaknesses found by reading or by the gate-level check. Each has its reason.
 
 .. list-table::
    :header-rows: 1
@@ -11,34 +12,47 @@ and checks that are not built yet. Each has its reason.
 
    * - Item
      - Reason
+   * - Layout of some units not run
+     - ``make pnr`` has laid out the units listed in the README's layout
+       table. The units missing from that table have no routed timing, no
+       hold figure at the fast corner and no DRC count yet. The timing of the
+       clock-gate enables after placement (review finding DR-10) is therefore
+       measured only for the laid-out units
+   * - Gate-level reset check found ``o_m_tlast`` and ``o_m_tuser`` unknown
+     - The first ``make gls`` run, on a ``make synth`` netlist taken before the
+       fix, started from X and left ``o_m_tlast`` and ``o_m_tuser`` unknown in
+       every cycle after reset, because the framer drove them from buffer
+       entries that have no reset. The framer now holds both low while it has
+       no beat to send. A gate-level rerun on a netlist with the fix is listed
+       in the README's layout section only where it has been run
+   * - Two merger clock-gate enables are deep
+     - The enables of the skid head and carry gates come from the merger's
+       output handshake, about 19 cells and 750 ps deep at the slow corner
+       before placement, against 120 to 200 ps for the other new gates. They
+       have slack in ``make synth`` and are timed after placement only where
+       the merger has been laid out
    * - The merger and framer proofs are bounded
      - ``merger_count``, ``merger_data`` and ``merger_progress`` reach depths 8,
        7 and 18 in ``make formal``. abc pdr did not close the count or the
        progress proof within 4 minutes at full width, and no induction lemmas
-       on the merger's internals have been written.
-       Longer orderings of packets are checked only in simulation, by the
-       concurrent twins and the scoreboard
+       on the merger's internals have been written. Longer orderings of
+       packets are checked only in simulation, by the concurrent twins and the
+       scoreboard
    * - No formal cover reaches a table write
      - A passed COMMIT needs all 32 staged slots written after reset, about 70
        cycles, which is beyond a cover run of reasonable length. The write
        properties of ``apb_commit`` are exercised by ``unit/apb`` in
        simulation
-   * - ``make pnr`` is not built
-     - No layout has been run, so there is no routed timing, no hold check at
-       the fast corner and no gate-level simulation of the netlist from X.
-       The timing of the stall enables that drive the wide pipeline registers
-       (review finding DR-10) is therefore not measured
-   * - Crossbar, updater, top registers and tables over their budget rows
-     - ``make synth`` gives 15,296 um2 for the crossbar (row 11,500), 6,924
-       for the updater (row 4,500), 6,794 for the top's stage registers (row
-       6,000) and 2,986 for the tables and APB (row 2,800). The block total
-       of 37,309 um2 meets the 40,000 um2 target because the margin row and
-       the smaller units absorb the difference
+   * - Crossbar, updater, packet pipeline and tables over their budget rows
+     - ``make synth`` gives 15,304 um2 for the crossbar (row 11,500), 6,891
+       for the updater with its masked sums (row 4,500), 7,175 for
+       ``gdp_pkt_pipe`` (row 6,000) and 3,035 for the tables and APB (row
+       2,800). The block total of 37,374 um2 meets the 40,000 um2 target
+       because the margin row and the smaller units absorb the difference
    * - Timing before placement is measured on data pins only
      - ``make synth`` falses the path from ``i_rst_n``, because the reset net is
        unbuffered before placement
-   * - Clock gates on the widest registers only
-     - The stage registers of the top, the decoder and the updater, the
-       crossbar's X1 and X2 registers, the merger's skid entries and carry beat
-       and the framer's buffer entries are clock gated. The program capture and
-       register file still hold their registers with enable multiplexers
+   * - Coverage builds draw other random values
+     - The instrumented binaries of ``make coverage`` can draw other values
+       from the same seed than the ``make test`` binaries, so the random tests
+       there do not repeat the ``make test`` traffic exactly

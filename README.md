@@ -53,36 +53,42 @@ plan review in `doc/design_review.rst` and the open items in
 |---|---|---|---|
 | Latency, PHV handshake to first output beat | fixed, at most 12 cycles | 10 cycles for P of 0, 63, 64, 132, 255 and H of 0, 42, 64, 192 | `make test` (`top/latency`) |
 | Idle output cycles, back-to-back packets, 64 to 9,216 bytes, 0 to 128 pushed | 0 | 0 in 700,801 beats | `make test` (`top/zero_idle`) |
-| Cell area, the 16 program table tiles included | under 40,000 um2 | 37,309 um2 | `make synth` |
-| Setup slack at 3.125 ns, slow corner, before placement | no negative slack | worst 179 ps (APB read data, port to port), 1,306 ps register to register | `make synth` |
-| Planted faults | 30, at most 2 waived | 30 of 30 killed | `make mutants` |
+| Cell area, the 16 program table tiles included | under 40,000 um2 | 37,374 um2 | `make synth` |
+| Setup slack at 3.125 ns, slow corner, before placement | no negative slack | worst 730 ps (`o_phv_ready` against its 40 % output budget), 1,248 ps register to register | `make synth` |
+| Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth` |
+| RTL lines and branches hit | 90 % each | COVERAGE_FIGURE | `make coverage` |
+| Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage` |
+| Proofs | pass, each with its depth | 13 of 13 (see below) | `make formal` |
+| Planted faults | 30, at most 2 waived | MUTANT_FIGURE | `make mutants` |
 
-Area by unit from the same run, against the plan's budget rows:
+The proofs, with what was reduced, are listed in `doc/testplan.rst`:
 
-| Unit | Area (um2) | Budget (um2) |
+| Proof | Unit | Kind |
 |---|---|---|
-| `gdp_hdr_xbar` | 15,296 | 11,500 |
-| `gdp_field_updater` with its three masked sums | 6,924 | 4,500 |
-| `gdp_pkt_pipe` (PHV and metadata stage registers, patch write) | 6,794 | 6,000 |
-| Tables and APB (`gdp_rf_1r1w` tiles 1,319, `gdp_apb_regs` 1,261, `gdp_prog_table` 406) | 2,986 | 2,800 |
-| `gdp_valid_decoder` | 2,633 | 2,800 |
-| `gdp_payload_merger` | 1,941 | 2,500 |
-| `gdp_out_framer` | 735 | 1,500 |
+| `fifo_full`, `fifo_odd` | `gdp_fifo`: order, nothing lost or duplicated, level and flags | unbounded (k-induction depth 3, and pdr) |
+| `xbar_beats` | `gdp_hdr_xbar`: beats per head, first and last flags, control, head taken with the last beat | unbounded (pdr) |
+| `apb_commit` | `gdp_apb_regs`: PREADY bound, table written only by a passed COMMIT into the shadow bank | unbounded (k-induction depth 8) |
+| `table_bank` | `gdp_apb_regs` with `gdp_prog_table`: a packet's word comes from the bank active at its handshake | unbounded (k-induction depth 5) |
+| `merger_count`, `merger_data`, `merger_progress` | `gdp_payload_merger` with `gdp_out_framer`: lengths, order, bytes, progress within 8 cycles | bounded, depths 8, 7 and 18 |
 
-The clock gates of the merger and framer were measured with the stock flow's
-synthesis of each unit alone. That run uses `syn/config.mk` with `DESIGN_NAME`
-set to the unit and is not part of `make synth`, so its figures differ from the
-table above. Before is the design without those gates and without the updater's
-stage structs, after is the design with them:
+Area by unit from `make synth`, against the plan's budget rows. Before is the
+design with the stage-register gates only, after adds the gates of the merger
+skid, carry and framer buffer, the updater's stage structs, the registered APB
+response and the packet pipeline as a unit of its own:
 
-| Unit synthesized alone | Before (um2) | After (um2) |
-|---|---|---|
-| `gdp_field_updater` with its three masked sums | 6,922 | 6,889 |
-| `gdp_payload_merger` | 2,070 | 1,735 |
-| `gdp_out_framer` | 737 | 534 |
+| Unit | Before (um2) | After (um2) | Budget (um2) |
+|---|---|---|---|
+| `gdp_hdr_xbar` | 15,296 | 15,304 | 11,500 |
+| `gdp_pkt_pipe` (before: the top's own logic) | 6,794 | 7,175 | 6,000 |
+| `gdp_field_updater` with its three masked sums | 6,924 | 6,891 | 4,500 |
+| Tables and APB (`gdp_rf_1r1w` tiles, `gdp_apb_regs`, `gdp_prog_table`) | 2,986 | 3,035 | 2,800 |
+| `gdp_valid_decoder` | 2,633 | 2,674 | 2,800 |
+| `gdp_payload_merger` | 1,941 | 1,765 | 2,500 |
+| `gdp_out_framer` | 735 | 532 | 1,500 |
+| Block | 37,309 | 37,374 | 40,000 |
 
 Timing before placement uses ideal clocks, no wire load and no reset paths, so
-it is only a first check. No layout has been run.
+it is only a first check. The layout results are in the section below.
 
 ## Building and testing
 
@@ -96,9 +102,14 @@ It builds the unit and top-level testbenches with Verilator and runs every
 test in `dv/unit` and `dv/top/tests.txt`, including the scapy and tshark
 checks of the pcap suites. The other targets are `make lint` (Verilator
 `-Wall` and slang on the simulation and asap7 builds), `make elab` (Yosys
-elaboration with latch, loop and driver checks), `make synth` (the
-OpenROAD flow's synthesis on asap7) and `make mutants` (the planted faults).
-`.ci/run` installs tshark and scapy and runs lint, elab, test and mutants.
+elaboration with latch, loop and driver checks), `make coverage` (the same
+tests on coverage builds, with the 90 % limits and the cover points),
+`make formal` (the SymbiYosys proofs), `make mutants` (the planted faults) and
+`make synth` (the OpenROAD flow's synthesis on asap7). `.ci/run` installs
+tshark and scapy and runs lint, elab, test, coverage, formal and mutants.
+`make pnr` and `make gls` stay outside CI.
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with scapy
-2.8.0, tshark and, for `make synth`, OpenROAD-flow-scripts in `FLOW_HOME`.
+You need Verilator 5.052 with `verilator_coverage`, slang, Yosys with
+`read_slang`, SymbiYosys with bitwuzla and yosys-abc, Python 3 with scapy
+2.8.0, tshark and, for `make synth` and `make pnr`, OpenROAD-flow-scripts in
+`FLOW_HOME`. Icarus Verilog runs the reset check of `make gls`.
