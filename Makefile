@@ -18,7 +18,7 @@ UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique --build-jobs $(BUILD_JOBS)
 
-.PHONY: all lint elab test unit-bins top-bin synth mutants clean
+.PHONY: all lint elab test unit-bins top-bin synth pnr gls mutants clean
 
 all: lint elab test
 
@@ -72,6 +72,31 @@ synth:
 	GDP_NETLIST=$(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v \
 	GDP_SDC=syn/constraint.sdc sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
 	@grep -q "^wns" $(BUILD)/synth/sta.log || { echo "synth: no timing summary"; exit 1; }
+
+# Lay out one unit
+UNIT ?= gdp_valid_decoder
+UNIT_SIZE ?= full
+PNR_BUILD ?= build-pnr
+PNR_CORES ?= 4
+PNR_WORK = $(CURDIR)/$(PNR_BUILD)/$(UNIT)
+
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr: $(UNIT) at $(UNIT_SIZE) size in $(PNR_WORK)"
+	TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) \
+	  UNIT=$(UNIT) UNIT_SIZE=$(UNIT_SIZE) NUM_CORES=$(PNR_CORES) finish
+	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE)
+
+# Simulate a synthesized netlist at gate level
+GLS_NETLIST ?= $(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v
+GLS_BUILD ?= build-gls
+GLS_EXTRA ?=
+
+gls:
+	$(PYTHON) dv/gls/run_gls.py --netlist $(GLS_NETLIST) --build $(GLS_BUILD) \
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --jobs $(BUILD_JOBS) \
+	  $(if $(GLS_EXTRA),--extra $(GLS_EXTRA))
 
 # Run the planted faults
 mutants:

@@ -1,0 +1,39 @@
+# Gerlach-DPRS unit layout configuration
+
+GDP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+UNIT ?= gdp_valid_decoder
+UNIT_SIZE ?= full
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export FLOW_VARIANT = $(UNIT_SIZE)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export SYNTH_HIERARCHICAL = 0
+
+export VERILOG_FILES = $(addprefix $(GDP_ROOT)/,$(shell cat $(GDP_ROOT)/rtl/gdp.f))
+export VERILOG_DEFINES = -D GDP_ASAP7
+export SDC_FILE = $(GDP_ROOT)/syn/pnr/constraint.sdc
+
+# Program table tiles
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan defaults
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.55
+
+# Unit settings
+include $(GDP_ROOT)/syn/pnr/$(UNIT).mk

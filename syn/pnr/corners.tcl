@@ -1,0 +1,21 @@
+# Per-corner timing of a routed unit
+
+set report [open $::env(GDP_CORNERS_RPT) w]
+
+# Record the worst and total negative slack of each check at each corner
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup max hold min} {
+    set worst [worst_slack -$min_max -scene $corner]
+    set total [total_negative_slack -$min_max -scene $corner]
+    puts $report [format "slack %s %s %.2f %.2f" $corner $check $worst $total]
+  }
+}
+close $report
+
+# Keep the worst paths for reading
+set paths $::env(GDP_PATHS_RPT)
+report_checks -path_delay max -scenes WC -format full_clock_expanded -fields {fanout cap slew} > $paths
+report_checks -path_delay min -scenes BC -format full_clock_expanded -fields {fanout cap slew} >> $paths
+report_checks -path_delay max -scenes WC -format end -group_path_count 20 >> $paths
+report_checks -path_delay min -scenes BC -format end -group_path_count 20 >> $paths
+exit
