@@ -2,7 +2,10 @@
 
 module gdp_hdr_xbar
   import gdp_pkg::*;
-(
+#(
+    // Layout runs gather only the top lanes, the rest of the beat reads zero.
+    parameter int unsigned GATHER_LANES = BEAT_BYTES
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -198,7 +201,7 @@ module gdp_hdr_xbar
 
   // Gather one PHV byte per lane
   // Each lane is its own generate block to stay under the elaborator loop unroll limit.
-  for (genvar lane = 0; lane < BEAT_BYTES; lane++) begin : g_gather
+  for (genvar lane = BEAT_BYTES - GATHER_LANES; lane < BEAT_BYTES; lane++) begin : g_gather
     logic [PHV_BYTES-1:0] select;
     logic [7:0] data;
 
@@ -218,6 +221,10 @@ module gdp_hdr_xbar
     end
 
     assign gather_data[8*lane+:8] = data;
+  end
+
+  if (GATHER_LANES < BEAT_BYTES) begin : g_no_gather
+    assign gather_data[8*(BEAT_BYTES-GATHER_LANES)-1:0] = '0;
   end
 
   // Load X2
