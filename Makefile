@@ -79,13 +79,19 @@ UNIT_SIZE ?= full
 PNR_BUILD ?= build-pnr
 PNR_CORES ?= 4
 PNR_WORK = $(CURDIR)/$(PNR_BUILD)/$(UNIT)
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)/$(UNIT_SIZE)
+PNR_FLOW = TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) \
+	  UNIT=$(UNIT) UNIT_SIZE=$(UNIT_SIZE) NUM_CORES=$(PNR_CORES)
 
 pnr:
 	@mkdir -p $(PNR_WORK)
 	@echo "pnr: $(UNIT) at $(UNIT_SIZE) size in $(PNR_WORK)"
-	TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) \
-	  UNIT=$(UNIT) UNIT_SIZE=$(UNIT_SIZE) NUM_CORES=$(PNR_CORES) finish
+	$(PNR_FLOW) finish
+	@echo "pnr: timing by corner"
+	@rm -f $(PNR_REPORTS)/6_corners.rpt $(PNR_REPORTS)/6_corners_paths.rpt
+	GDP_CORNERS_RPT=$(PNR_REPORTS)/6_corners.rpt GDP_PATHS_RPT=$(PNR_REPORTS)/6_corners_paths.rpt \
+	  $(PNR_FLOW) GUI_TIMING=1 open_final < syn/pnr/corners.tcl > $(PNR_WORK)/corners.log 2>&1
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE)
 
 # Simulate a synthesized netlist at gate level

@@ -38,6 +38,8 @@ switch $unit {
     port_in {i_bitmap* i_prog_ok} 300
     # Ready chain from the framer through the merger, crossbar and top
     port_in {i_advance} 1500
+    # Scan enable from outside the block
+    port_in {i_test_enable} 1250
     # Slot map and emit bits feed the crossbar resolution and updater adds
     port_out {o_map* o_emitted_p2* o_growth_*} 1560
     # Header overflow is captured in the top
@@ -51,8 +53,8 @@ switch $unit {
     port_in {i_head_ctrl*} 400
     # Ready chain from the framer through the merger
     port_in {i_beat_ready} 800
-    # Synchronous reset from outside the block
-    port_in {i_rst_n} 1250
+    # Synchronous reset and scan enable from outside the block
+    port_in {i_rst_n i_test_enable} 1250
     # Head take joins the advance, which must reach the stage clock gates
     port_out {o_head_take} 1825
     # Header beats feed the merger's join and buffer logic

@@ -10,6 +10,21 @@ foreach corner $::env(CORNERS) {
     puts $report [format "slack %s %s %.2f %.2f" $corner $check $worst $total]
   }
 }
+
+# Count the signal nets that connect pins but carry no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "unrouted $unrouted"
 close $report
 
 # Keep the worst paths for reading

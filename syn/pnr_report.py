@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+"""Gerlach-DPRS unit layout report."""
+
+import argparse
+import os
+import re
+import sys
+
+SECTION_RULE = "=" * 74
+STAT_CELLS = re.compile(r"^\s*(\d+)\s+(?:[0-9.E+-]+\s+)?cells$")
+STAT_AREA = re.compile(r"Chip area for (?:top )?module '\\?([^']+)':\s*([0-9.]+)")
+DESIGN_AREA = re.compile(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.$")
+CELL_TOTAL = re.compile(r"^\s*Total\s+(\d+)\s+([0-9.]+)\s*$")
+SLACK = re.compile(r"^slack (\w+) (setup|hold) (-?[0-9.]+(?:e[+-]?\d+)?|inf|-inf) (-?[0-9.]+)$")
+UNROUTED = re.compile(r"^unrouted (\d+)$")
+DRC_LINE = re.compile(r"^(violation type:|\s+srcs:|\s+bbox = |\s+layer |\s+congestion information:|\s+comment:)")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not os.path.exists(path):
+        raise ReportError("%s not found" % path)
+    with open(path) as handle:
+        return handle.read()
+
+
+def section(text, title, path):
+    """Return the lines of one report_metrics section."""
+    lines = text.splitlines()
+    for index, line in enumerate(lines):
+        if line.strip() == title and index > 0 and lines[index - 1] == SECTION_RULE:
+            body = []
+            for entry in lines[index + 2:]:
+                if entry == SECTION_RULE:
+                    break
+                if entry.strip():
+                    body.append(entry)
+            return body
+    raise ReportError("section '%s' missing in %s" % (title, path))
+
+
+def synth_figures(path, unit):
+    """Return (cells, area) of the unit from the synthesis statistics."""
+    text = read(path)
+    marker = "=== %s ===" % unit
+    if marker not in text:
+        raise ReportError("no statistics for %s in %s" % (unit, path))
+    block = text.split(marker, 1)[1]
+    cells = area = None
+    for line in block.splitlines():
+        found = STAT_CELLS.match(line)
+        if found and cells is None:
+            cells = int(found.group(1))
+        found = STAT_AREA.search(line)
+        if found:
+            area = float(found.group(2))
+            break
+    if cells is None or area is None:
+        raise ReportError("no cell count or area for %s in %s" % (unit, path))
+    return cells, area
+
+
+def final_area(path):
+    """Return (area, utilization) from the final report."""
+    text = read(path)
+    body = section(text, "finish report_design_area", path)
+    if len(body) != 1:
+        raise ReportError("unparsed design area lines in %s: %s" % (path, body))
+    found = DESIGN_AREA.match(body[0].strip())
+    if not found:
+        raise ReportError("unparsed design area line in %s: %s" % (path, body[0]))
+    return float(found.group(1)), float(found.group(2))
+
+
+def final_cells(path):
+    """Return the instance count of the routed design from the cell usage table."""
+    text = read(path)
+    if "Cell type report:" not in text:
+        raise ReportError("no cell usage table in %s" % path)
+    table = text.split("Cell type report:", 1)[1]
+    for line in table.splitlines():
+        found = CELL_TOTAL.match(line)
+        if found:
+            return int(found.group(1))
+    raise ReportError("no cell usage total in %s" % path)
+
+
+def drc_count(path):
+    """Count the router's violations, every line of the report must parse."""
+    text = read(path)
+    count = 0
+    for number, line in enumerate(text.splitlines(), 1):
+        if not line.strip():
+            continue
+        found = DRC_LINE.match(line)
+        if not found:
+            raise ReportError("unparsed line %d in %s: %s" % (number, path, line))
+        if found.group(1) == "violation type:":
+            count += 1
+    return count
+
+
+def corner_figures(path):
+    """Return ({(corner, check): (worst, total)}, unrouted) from the corner report."""
+    text = read(path)
+    slacks = {}
+    unrouted = None
+    for number, line in enumerate(text.splitlines(), 1):
+        found = SLACK.match(line)
+        if found:
+            slacks[(found.group(1), found.group(2))] = (float(found.group(3)),
+                                                        float(found.group(4)))
+            continue
+        found = UNROUTED.match(line)
+        if found:
+            unrouted = int(found.group(1))
+            continue
+        raise ReportError("unparsed line %d in %s: %s" % (number, path, line))
+    for key in (("WC", "setup"), ("BC", "hold")):
+        if key not in slacks:
+            raise ReportError("no %s slack at %s in %s" % (key[1], key[0], path))
+    if unrouted is None:
+        raise ReportError("no unrouted net count in %s" % path)
+    return slacks, unrouted
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True, help="WORK_HOME of the layout run")
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--size", default="full")
+    options = parser.parse_args()
+    reports = os.path.join(options.work, "reports", "asap7", options.unit, options.size)
+    logs = os.path.join(options.work, "logs", "asap7", options.unit, options.size)
+    print("pnr report: %s at %s size, %s" % (options.unit, options.size, reports), flush=True)
+
+    # Read every report, a missing one fails the run
+    failures = []
+    try:
+        cells, synth_area = synth_figures(os.path.join(reports, "synth_stat.txt"), options.unit)
+        area, utilization = final_area(os.path.join(reports, "6_finish.rpt"))
+        placed = final_cells(os.path.join(logs, "6_report.log"))
+        drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
+        slacks, unrouted = corner_figures(os.path.join(reports, "6_corners.rpt"))
+    except ReportError as error:
+        print("pnr report: %s" % error)
+        print("pnr report: FAIL")
+        return 1
+
+    setup = slacks[("WC", "setup")][0]
+    hold = slacks[("BC", "hold")][0]
+    print("cells after synthesis    %d (%.1f um2)" % (cells, synth_area))
+    print("cells after layout       %d" % placed)
+    print("design area              %.1f um2 at %.0f%% utilization" % (area, utilization))
+    for (corner, check), (worst, total) in sorted(slacks.items()):
+        print("%-5s slack at %-2s       worst %.1f ps, total negative %.1f ps"
+              % (check, corner, worst, total))
+    print("router DRC violations    %d" % drc)
+    print("unrouted nets            %d" % unrouted)
+
+    # Judge the figures
+    if setup < 0:
+        failures.append("negative setup slack at WC (%.1f ps)" % setup)
+    if hold < 0:
+        failures.append("negative hold slack at BC (%.1f ps)" % hold)
+    if drc:
+        failures.append("%d router DRC violations" % drc)
+    if unrouted:
+        failures.append("%d unrouted nets" % unrouted)
+    for failure in failures:
+        print("pnr report: %s" % failure)
+    print("pnr report: %s" % ("FAIL" if failures else "PASS"))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
