@@ -10,7 +10,7 @@ SECTION_RULE = "=" * 74
 STAT_CELLS = re.compile(r"^\s*(\d+)\s+(?:[0-9.E+-]+\s+)?cells$")
 STAT_AREA = re.compile(r"Chip area for (?:top )?module '\\?([^']+)':\s*([0-9.]+)")
 DESIGN_AREA = re.compile(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.$")
-CELL_TOTAL = re.compile(r"^\s*Total\s+(\d+)\s+([0-9.]+)\s*$")
+CELL_ROW = re.compile(r"^\s+(\S.*?)\s+(\d+)\s+([0-9.]+)\s*$")
 SLACK = re.compile(r"^slack (\w+) (setup|hold) (-?[0-9.]+(?:e[+-]?\d+)?|inf|-inf) (-?[0-9.]+)$")
 UNROUTED = re.compile(r"^unrouted (\d+)$")
 DRC_LINE = re.compile(r"^(violation type:|\s+srcs:|\s+bbox = |\s+layer |\s+congestion information:|\s+comment:)")
@@ -25,21 +25,6 @@ def read(path):
         raise ReportError("%s not found" % path)
     with open(path) as handle:
         return handle.read()
-
-
-def section(text, title, path):
-    """Return the lines of one report_metrics section."""
-    lines = text.splitlines()
-    for index, line in enumerate(lines):
-        if line.strip() == title and index > 0 and lines[index - 1] == SECTION_RULE:
-            body = []
-            for entry in lines[index + 2:]:
-                if entry == SECTION_RULE:
-                    break
-                if entry.strip():
-                    body.append(entry)
-            return body
-    raise ReportError("section '%s' missing in %s" % (title, path))
 
 
 def synth_figures(path, unit):
@@ -64,28 +49,38 @@ def synth_figures(path, unit):
 
 
 def final_area(path):
-    """Return (area, utilization) from the final report."""
+    """Return (area, utilization) from the final report log."""
     text = read(path)
-    body = section(text, "finish report_design_area", path)
-    if len(body) != 1:
-        raise ReportError("unparsed design area lines in %s: %s" % (path, body))
-    found = DESIGN_AREA.match(body[0].strip())
-    if not found:
-        raise ReportError("unparsed design area line in %s: %s" % (path, body[0]))
-    return float(found.group(1)), float(found.group(2))
+    lines = text.splitlines()
+    title = "finish report_design_area"
+    for index, line in enumerate(lines):
+        if line.strip() == title and index > 0 and lines[index - 1] == SECTION_RULE:
+            following = [entry for entry in lines[index + 2:index + 4] if entry.strip()]
+            if not following:
+                break
+            found = DESIGN_AREA.match(following[0].strip())
+            if not found:
+                raise ReportError("unparsed design area line in %s: %s" % (path, following[0]))
+            return float(found.group(1)), float(found.group(2))
+    raise ReportError("section '%s' missing in %s" % (title, path))
 
 
 def final_cells(path):
-    """Return the instance count of the routed design from the cell usage table."""
+    """Return the routed instance count without fill and tap cells."""
     text = read(path)
     if "Cell type report:" not in text:
         raise ReportError("no cell usage table in %s" % path)
-    table = text.split("Cell type report:", 1)[1]
-    for line in table.splitlines():
-        found = CELL_TOTAL.match(line)
-        if found:
-            return int(found.group(1))
-    raise ReportError("no cell usage total in %s" % path)
+    counts = {}
+    for line in text.split("Cell type report:", 1)[1].splitlines()[1:]:
+        found = CELL_ROW.match(line)
+        if not found:
+            raise ReportError("unparsed cell usage line in %s: %s" % (path, line))
+        counts[found.group(1)] = int(found.group(2))
+        if found.group(1) == "Total":
+            break
+    if "Total" not in counts:
+        raise ReportError("no cell usage total in %s" % path)
+    return counts["Total"] - counts.get("Fill cell", 0) - counts.get("Tap cell", 0)
 
 
 def drc_count(path):
@@ -141,7 +136,7 @@ def main():
     failures = []
     try:
         cells, synth_area = synth_figures(os.path.join(reports, "synth_stat.txt"), options.unit)
-        area, utilization = final_area(os.path.join(reports, "6_finish.rpt"))
+        area, utilization = final_area(os.path.join(logs, "6_report.log"))
         placed = final_cells(os.path.join(logs, "6_report.log"))
         drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
         slacks, unrouted = corner_figures(os.path.join(reports, "6_corners.rpt"))
@@ -153,7 +148,7 @@ def main():
     setup = slacks[("WC", "setup")][0]
     hold = slacks[("BC", "hold")][0]
     print("cells after synthesis    %d (%.1f um2)" % (cells, synth_area))
-    print("cells after layout       %d" % placed)
+    print("cells after layout       %d (fill and tap cells left out)" % placed)
     print("design area              %.1f um2 at %.0f%% utilization" % (area, utilization))
     for (corner, check), (worst, total) in sorted(slacks.items()):
         print("%-5s slack at %-2s       worst %.1f ps, total negative %.1f ps"
