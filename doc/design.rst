@@ -101,6 +101,37 @@ than about 19,000 multiplexers. The crossbar's X1 and X2 registers have gates of
 their own on their load enables. Every clock gate takes ``i_test_enable``, so a
 scan shift clocks the gated registers whatever their functional enable.
 
+The payload merger and the output framer clock their wide data registers
+through ``gdp_clock_gate`` wrappers too, and each of these gates takes
+``i_test_enable``. The merger has one gate for the skid head, one for the second
+skid entry and one for the carry beat. The framer has one gate for each of its
+two buffer entries, which hold the beat data together with its count, last flag
+and error causes. Each of these groups has 522 to 529 flops and no reset. The
+skid head is loaded on every pop and on a push into an empty skid, the second
+entry on every push, the carry when an output beat takes the head into it, and
+a framer entry when a beat is pushed at its write pointer. A skid entry that is
+loaded but stays empty is read only in lanes past the end of the packet, which
+leave with their tkeep bits low. Loading the skid this way keeps the tail length
+arithmetic out of the gate enables, which are the merger's output handshake or
+the payload input handshake plus a few gates. The merger has no output beat
+register of its own, because its beat is written straight into the framer's
+buffer. The merger's packet control register (24 bits) and the 16 two-bit
+entries of its offset queue keep their enable multiplexers, because a clock gate
+and its own clock branch would save too little on so few flops. The control
+state of both units keeps its reset and its ungated clock.
+
+A gate goes only where it saves area on a group of 64 flops or more that share
+one load enable. The program capture register, the APB staging buffer and the
+register file do not meet that rule and keep their enable multiplexers. The
+capture register loads from the multiplexer that already selects ``o_prog``
+(the array word in the cycle after a packet read, the held word after it), so
+a gate would remove no cell. APB writes the staging buffer one byte lane of one
+slot at a time, and READBACK loads it whole. No group of 64 flops shares a
+load enable, and a gate over a larger group would still need a hold
+multiplexer on every flop that the write leaves alone. In the asap7 build the
+register file is 16 ``fakeregfile_32x46`` tiles that hold their own data, and
+its behavioural path is not synthesized.
+
 Flow control
 ------------
 
@@ -119,6 +150,12 @@ input packet and drops its ``floor(P/64)`` leading beats before the skid, so the
 merger always starts a packet at the beat that holds byte P. With H at least P,
 output beat k needs input beats up to k only, so the merger consumes at most
 one input beat per output beat and the output never idles.
+
+The APB read data, ready and error are registers. They are loaded in the setup
+phase of each transfer and at the end of each COMMIT or READBACK wait, so no
+APB input reaches an APB output. ``make synth`` fails when any path from an
+input port to an output port is found, other than the reset gating of the four
+handshakes.
 
 Changes from the original plan
 ------------------------------
