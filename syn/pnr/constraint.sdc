@@ -18,49 +18,66 @@ set_clock_latency -source $tree_latency [get_clocks io_clock]
 set launch_min 20
 set capture_min 10
 
-# Set one port group's input budget
-proc port_in {ports max_delay} {
-  set_input_delay -max $max_delay -clock io_clock [get_ports $ports]
+# Set the latest arrival of an input group, counted from the ideal clock edge
+proc port_in {ports arrival} {
+  set_input_delay -max [expr {$arrival - $::tree_latency}] -clock io_clock [get_ports $ports]
   set_input_delay -min $::launch_min -clock io_clock [get_ports $ports]
 }
 
-# Set one port group's output budget
-proc port_out {ports max_delay} {
-  set_output_delay -max $max_delay -clock core_clock [get_ports $ports]
+# Set the time by which an output group must be valid, counted from the ideal clock edge
+# The capturing flop's own tree delay is left out, which keeps it as margin.
+proc port_out {ports required} {
+  set_output_delay -max [expr {$::clk_period - $required}] -clock core_clock [get_ports $ports]
   set_output_delay -min $::capture_min -clock core_clock [get_ports $ports]
 }
 
+# Common arrival and required times
+# A neighbour's flop output arrives at 500 ps. An output into a neighbour's logic must be
+# valid 50 ps before that, and an output into a neighbour's flop by 2875 ps. The block's own
+# ports keep the block budget of 40% of the cycle outside.
+set flop_out 500
+set logic_in 450
+set flop_in 2875
+set block_in 1250
+set block_out 1875
+
+# Ready chain, each unit's arrival and required time
+# The framer's ready comes from its buffer state and passes through the merger, the crossbar
+# and the packet pipeline before it reaches the stage clock gates and the PHV ready.
+set framer_ready 500
+set merger_ready 850
+set xbar_take 1300
+set pipe_advance 1550
+set pipe_fire 1750
+
 switch $unit {
   gdp_valid_decoder {
-    # Program table tile read (218 ps) and the wire to the decoder
-    port_in {i_prog*} 500
-    # Packet pipeline flops in the top
-    port_in {i_bitmap* i_prog_ok} 300
-    # Ready chain from the framer through the merger, crossbar and top
-    port_in {i_advance} 1500
-    # Scan enable from outside the block
-    port_in {i_test_enable} 1250
-    # Slot map and emit bits feed the crossbar resolution and updater adds
-    port_out {o_map* o_emitted_p2* o_growth_*} 1560
-    # Header overflow is captured in the top
-    port_out {o_hdr_over} 300
+    # Program table tile read (218 ps) and its wire
+    port_in {i_prog*} 700
+    # Packet pipeline flops
+    port_in {i_bitmap* i_prog_ok} $flop_out
+    # Pipeline advance
+    port_in {i_advance} [expr {$pipe_advance + 50}]
+    # Scan enable from the block port
+    port_in {i_test_enable} $block_in
+    # Slot map, emit bits and growth feed the crossbar, updater and packet pipeline logic
+    port_out {o_map* o_emitted_p2* o_growth_* o_hdr_over} $logic_in
   }
   gdp_hdr_xbar {
-    # Head stage flops in the top and the decoder
-    port_in {i_head_valid i_head_phv*} 300
-    port_in {i_head_map*} 400
-    # Head control has one inverter after its flops
-    port_in {i_head_ctrl*} 400
-    # Ready chain from the framer through the merger
-    port_in {i_beat_ready} 800
-    # Synchronous reset and scan enable from outside the block
-    port_in {i_rst_n i_test_enable} 1250
-    # Head take joins the advance, which must reach the stage clock gates
-    port_out {o_head_take} 1825
-    # Header beats feed the merger's join and buffer logic
-    port_out {o_beat_valid o_beat*} 1500
-    # Idle feeds the status register in the top
-    port_out {o_idle} 600
+    # Head stage flops in the packet pipeline and the decoder
+    port_in {i_head_valid i_head_phv* i_head_map*} $flop_out
+    # Head control has a few gates after its flops
+    port_in {i_head_ctrl*} [expr {$flop_out + 100}]
+    # Ready from the merger
+    port_in {i_beat_ready} [expr {$merger_ready + 50}]
+    # Reset and scan enable from the block ports
+    port_in {i_rst_n i_test_enable} $block_in
+    # Head take joins the pipeline advance
+    port_out {o_head_take} $xbar_take
+    # Header beats feed the merger's join logic
+    port_out {o_beat_valid o_beat*} $logic_in
+    # Idle reaches the status register through the packet pipeline
+    port_out {o_idle} 2000
   }
   default {
     error "constraint.sdc: no port budgets for $unit"
