@@ -18,17 +18,33 @@ set_clock_latency -source $tree_latency [get_clocks io_clock]
 set launch_min 20
 set capture_min 10
 
+set budgeted {}
+
+# Collect the ports of one group, a pattern that matches nothing is an error
+proc budget_ports {ports} {
+  set found [get_ports -quiet $ports]
+  if {[llength $found] == 0} {
+    error "constraint.sdc: no port matches $ports"
+  }
+  foreach port $found {
+    lappend ::budgeted [get_full_name $port]
+  }
+  return $found
+}
+
 # Set the latest arrival of an input group, counted from the ideal clock edge
 proc port_in {ports arrival} {
-  set_input_delay -max [expr {$arrival - $::tree_latency}] -clock io_clock [get_ports $ports]
-  set_input_delay -min $::launch_min -clock io_clock [get_ports $ports]
+  set found [budget_ports $ports]
+  set_input_delay -max [expr {$arrival - $::tree_latency}] -clock io_clock $found
+  set_input_delay -min $::launch_min -clock io_clock $found
 }
 
 # Set the time by which an output group must be valid, counted from the ideal clock edge
 # The capturing flop's own tree delay is left out, which keeps it as margin.
 proc port_out {ports required} {
-  set_output_delay -max [expr {$::clk_period - $required}] -clock core_clock [get_ports $ports]
-  set_output_delay -min $::capture_min -clock core_clock [get_ports $ports]
+  set found [budget_ports $ports]
+  set_output_delay -max [expr {$::clk_period - $required}] -clock core_clock $found
+  set_output_delay -min $::capture_min -clock core_clock $found
 }
 
 # Common arrival and required times
@@ -81,5 +97,13 @@ switch $unit {
   }
   default {
     error "constraint.sdc: no port budgets for $unit"
+  }
+}
+
+# Check that every port has a budget
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  if {$name ne "i_clk" && [lsearch -exact $::budgeted $name] < 0} {
+    error "constraint.sdc: no budget for port $name"
   }
 }
