@@ -95,6 +95,85 @@ switch $unit {
     # Idle reaches the status register through the packet pipeline
     port_out {o_idle} 2000
   }
+  gdp_payload_merger {
+    # Offset push is the PHV handshake, the offset comes from the block port
+    port_in {i_offset_push} [expr {$pipe_fire + 50}]
+    port_in {i_offset*} $block_in
+    # Payload stream, reset and scan enable from the block ports
+    port_in {i_s_* i_rst_n i_test_enable} $block_in
+    # Header beats from the crossbar's X2 flops
+    port_in {i_hdr_valid i_hdr*} $flop_out
+    # Ready from the framer
+    port_in {i_beat_ready} [expr {$framer_ready + 50}]
+    # Offset queue full feeds the PHV ready logic
+    port_out {o_offset_full} $logic_in
+    # Payload ready is a block output
+    port_out {o_s_tready} $block_out
+    # Header ready goes back to the crossbar
+    port_out {o_hdr_ready} $merger_ready
+    # Beat valid drives the framer's entry clock gates, the beat its cut logic and entries
+    port_out {o_beat_valid} 1000
+    port_out {o_beat*} 2300
+    # Idle reaches the status register through the packet pipeline
+    port_out {o_idle} 2000
+  }
+  gdp_out_framer {
+    # MAX_LEN register in the APB register file
+    port_in {i_max_len*} $flop_out
+    # Beat valid and beat from the merger's join logic
+    port_in {i_beat_valid} 1050
+    port_in {i_beat*} 2350
+    # Sink ready, reset and scan enable from the block ports
+    port_in {i_m_tready i_rst_n i_test_enable} $block_in
+    # Ready starts the ready chain from the buffer state
+    port_out {o_beat_ready} $framer_ready
+    # Output stream is a block output
+    port_out {o_m_*} $block_out
+    # Events feed the counters in the APB register file
+    port_out {o_event*} 1500
+    # Idle reaches the status register through the packet pipeline
+    port_out {o_idle} 2000
+  }
+  gdp_pnr_tables {
+    # APB and the program index from the block ports
+    port_in {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot* i_phv_prog*} $block_in
+    port_in {i_rst_n} $block_in
+    # Table read and packet count on the PHV handshake
+    port_in {i_rd_en i_pkt_in} [expr {$pipe_fire + 50}]
+    # Frame events from the framer, idle from the packet pipeline
+    port_in {i_frame_event*} 1550
+    port_in {i_idle} 2250
+    # APB response is a block output
+    port_out {o_prdata* o_pready o_pslverr} $block_out
+    # Settings feed the PHV ready, the valid bit lookup and the framer's cut logic
+    port_out {o_enable o_active_bank o_prog_valid* o_rb_hold o_max_len*} $logic_in
+    # Program read for the decoder and updater
+    port_out {o_prog*} 650
+  }
+  gdp_pkt_pipe {
+    # PHV port, reset and scan enable from the block ports
+    port_in {i_phv_valid i_phv_data* i_phv_meta* i_rst_n i_test_enable} $block_in
+    # Settings from the APB register file and the merger's offset queue flag
+    port_in {i_enable i_rb_hold i_active_bank i_prog_valid* i_offset_full} $flop_out
+    # Updater and decoder results
+    port_in {i_patch* i_udp_zero i_len_wrap i_head_hdr_len* i_head_hdr_over} $flop_out
+    # Head take from the crossbar
+    port_in {i_head_take} [expr {$xbar_take + 50}]
+    # Idle flags of the crossbar, merger and framer
+    port_in {i_xbar_idle i_merger_idle i_framer_idle} 2050
+    # PHV ready is a block output
+    port_out {o_phv_ready} $block_out
+    # Handshake and advance along the ready chain
+    port_out {o_phv_fire} $pipe_fire
+    port_out {o_advance} $pipe_advance
+    # Stage taps feed the decoder and updater logic
+    port_out {o_phv_p1* o_phv_p2* o_meta_p1* o_prog_ok_p1} $logic_in
+    # Head stage feeds the crossbar, its control through a few gates
+    port_out {o_head_valid o_head_phv*} $logic_in
+    port_out {o_head_ctrl*} [expr {$flop_out + 50}]
+    # Idle feeds the status register
+    port_out {o_idle} 2200
+  }
   default {
     error "constraint.sdc: no port budgets for $unit"
   }
