@@ -7,10 +7,20 @@ set clk_period 3125
 set clk_port [get_ports i_clk]
 create_clock -name core_clock -period $clk_period $clk_port
 
-# Launch the inputs from a virtual clock with the neighbours' tree delay
-# The neighbours' flops sit on the same clock tree, about 250 ps deep at WC after CTS. Timing
-# the inputs from the ideal edge instead makes the flow pad every input with hold buffers.
-set tree_latency 250
+# Clock tree delay of each unit at WC after CTS
+# A neighbour's flop is taken to be clocked with this unit's own latest tree delay. Timing the
+# inputs from the ideal edge instead makes the flow pad every input with hold buffers, because
+# the gated trees are up to 430 ps deep.
+set tree_latency [dict get {
+  gdp_valid_decoder 300
+  gdp_hdr_xbar 450
+  gdp_payload_merger 350
+  gdp_out_framer 250
+  gdp_pnr_tables 350
+  gdp_pkt_pipe 350
+} $unit]
+
+# Launch the inputs from a virtual clock that carries the tree delay
 create_clock -name io_clock -period $clk_period
 set_clock_latency -source $tree_latency [get_clocks io_clock]
 
@@ -32,44 +42,46 @@ proc budget_ports {ports} {
   return $found
 }
 
-# Set the latest arrival of an input group, counted from the ideal clock edge
+# Set the latest arrival of an input group after the clock reaches the flops
 proc port_in {ports arrival} {
   set found [budget_ports $ports]
-  set_input_delay -max [expr {$arrival - $::tree_latency}] -clock io_clock $found
+  set_input_delay -max $arrival -clock io_clock $found
   set_input_delay -min $::launch_min -clock io_clock $found
 }
 
-# Set the time by which an output group must be valid, counted from the ideal clock edge
-# The capturing flop's own tree delay is left out, which keeps it as margin.
+# Set the time after the clock reaches the flops by which an output group must be valid
+# Hold at a unit boundary is checked once, at the capturing unit's inputs.
 proc port_out {ports required} {
   set found [budget_ports $ports]
-  set_output_delay -max [expr {$::clk_period - $required}] -clock core_clock $found
+  set_output_delay -max [expr {$::clk_period - $::tree_latency - $required}] \
+    -clock core_clock $found
   set_output_delay -min $::capture_min -clock core_clock $found
 }
 
 # Common arrival and required times
-# A neighbour's flop output arrives at 500 ps. An output into a neighbour's logic must be
-# valid 50 ps before that, and an output into a neighbour's flop by 2875 ps. The block's own
+# A neighbour's flop output arrives at 250 ps. An output into a neighbour's logic must be
+# valid 50 ps before that, and an output into a neighbour's flop by 2625 ps. The block's own
 # ports keep the block budget of 40% of the cycle outside.
-set flop_out 500
-set logic_in 450
-set flop_in 2875
+set flop_out 250
+set logic_in 200
+set flop_in 2625
 set block_in 1250
 set block_out 1875
 
 # Ready chain, each unit's arrival and required time
 # The framer's ready comes from its buffer state and passes through the merger, the crossbar
-# and the packet pipeline before it reaches the stage clock gates and the PHV ready.
-set framer_ready 500
-set merger_ready 850
-set xbar_take 1300
-set pipe_advance 1550
-set pipe_fire 1750
+# and the packet pipeline before it reaches the stage clock gates and the PHV ready. The
+# merger's ready also waits for its decode of the header beat from the crossbar.
+set framer_ready 250
+set merger_ready 1000
+set xbar_take 1450
+set pipe_advance 1700
+set pipe_fire 1900
 
 switch $unit {
   gdp_valid_decoder {
     # Program table tile read (218 ps) and its wire
-    port_in {i_prog*} 700
+    port_in {i_prog*} 450
     # Packet pipeline flops
     port_in {i_bitmap* i_prog_ok} $flop_out
     # Pipeline advance
@@ -93,7 +105,7 @@ switch $unit {
     # Header beats feed the merger's join logic
     port_out {o_beat_valid o_beat*} $logic_in
     # Idle reaches the status register through the packet pipeline
-    port_out {o_idle} 2000
+    port_out {o_idle} 1750
   }
   gdp_payload_merger {
     # Offset push is the PHV handshake, the offset comes from the block port
@@ -112,27 +124,27 @@ switch $unit {
     # Header ready goes back to the crossbar
     port_out {o_hdr_ready} $merger_ready
     # Beat valid drives the framer's entry clock gates, the beat its cut logic and entries
-    port_out {o_beat_valid} 1000
-    port_out {o_beat*} 2300
+    port_out {o_beat_valid} 750
+    port_out {o_beat*} 2050
     # Idle reaches the status register through the packet pipeline
-    port_out {o_idle} 2000
+    port_out {o_idle} 1750
   }
   gdp_out_framer {
     # MAX_LEN register in the APB register file
     port_in {i_max_len*} $flop_out
     # Beat valid and beat from the merger's join logic
-    port_in {i_beat_valid} 1050
-    port_in {i_beat*} 2350
+    port_in {i_beat_valid} 800
+    port_in {i_beat*} 2100
     # Sink ready, reset and scan enable from the block ports
     port_in {i_m_tready i_rst_n i_test_enable} $block_in
     # Ready starts the ready chain from the buffer state
     port_out {o_beat_ready} $framer_ready
     # Output stream is a block output
     port_out {o_m_*} $block_out
-    # Events feed the counters in the APB register file
-    port_out {o_event*} 1500
+    # Events follow the sink ready and feed the counters in the APB register file
+    port_out {o_event*} 2000
     # Idle reaches the status register through the packet pipeline
-    port_out {o_idle} 2000
+    port_out {o_idle} 1750
   }
   gdp_pnr_tables {
     # APB and the program index from the block ports
@@ -141,14 +153,14 @@ switch $unit {
     # Table read and packet count on the PHV handshake
     port_in {i_rd_en i_pkt_in} [expr {$pipe_fire + 50}]
     # Frame events from the framer, idle from the packet pipeline
-    port_in {i_frame_event*} 1550
-    port_in {i_idle} 2250
+    port_in {i_frame_event*} 2050
+    port_in {i_idle} 2000
     # APB response is a block output
     port_out {o_prdata* o_pready o_pslverr} $block_out
     # Settings feed the PHV ready, the valid bit lookup and the framer's cut logic
     port_out {o_enable o_active_bank o_prog_valid* o_rb_hold o_max_len*} $logic_in
     # Program read for the decoder and updater
-    port_out {o_prog*} 650
+    port_out {o_prog*} 400
   }
   gdp_pkt_pipe {
     # PHV port, reset and scan enable from the block ports
@@ -160,7 +172,7 @@ switch $unit {
     # Head take from the crossbar
     port_in {i_head_take} [expr {$xbar_take + 50}]
     # Idle flags of the crossbar, merger and framer
-    port_in {i_xbar_idle i_merger_idle i_framer_idle} 2050
+    port_in {i_xbar_idle i_merger_idle i_framer_idle} 1800
     # PHV ready is a block output
     port_out {o_phv_ready} $block_out
     # Handshake and advance along the ready chain
@@ -172,7 +184,7 @@ switch $unit {
     port_out {o_head_valid o_head_phv*} $logic_in
     port_out {o_head_ctrl*} [expr {$flop_out + 50}]
     # Idle feeds the status register
-    port_out {o_idle} 2200
+    port_out {o_idle} 1950
   }
   default {
     error "constraint.sdc: no port budgets for $unit"
