@@ -21,7 +21,7 @@ COV_FLAGS ?=
 BIN_JOBS ?= 4
 COV_BUILD := $(BUILD)/cov
 
-.PHONY: all lint elab test unit-bins top-bin coverage synth formal mutants clean
+.PHONY: all lint elab test unit-bins top-bin coverage synth formal pnr gls mutants clean
 
 all: lint elab test
 
@@ -92,6 +92,37 @@ synth:
 formal:
 	@mkdir -p $(BUILD)
 	TMPDIR=/tmp $(PYTHON) formal/run_formal.py --build $(BUILD) --jobs $(JOBS)
+
+# Lay out one unit
+UNIT ?= gdp_valid_decoder
+UNIT_SIZE ?= full
+PNR_BUILD ?= build-pnr
+PNR_CORES ?= 4
+PNR_WORK = $(CURDIR)/$(PNR_BUILD)/$(UNIT)
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)/$(UNIT_SIZE)
+PNR_FLOW = TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) \
+	  UNIT=$(UNIT) UNIT_SIZE=$(UNIT_SIZE) NUM_CORES=$(PNR_CORES)
+
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr: $(UNIT) at $(UNIT_SIZE) size in $(PNR_WORK)"
+	$(PNR_FLOW) finish
+	@echo "pnr: timing by corner"
+	@rm -f $(PNR_REPORTS)/6_corners.rpt $(PNR_REPORTS)/6_corners_paths.rpt
+	GDP_CORNERS_RPT=$(PNR_REPORTS)/6_corners.rpt GDP_PATHS_RPT=$(PNR_REPORTS)/6_corners_paths.rpt \
+	  $(PNR_FLOW) GUI_TIMING=1 open_final < syn/pnr/corners.tcl > $(PNR_WORK)/corners.log 2>&1
+	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE)
+
+# Simulate a synthesized netlist at gate level
+GLS_NETLIST ?= $(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v
+GLS_BUILD ?= build-gls
+GLS_EXTRA ?=
+
+gls:
+	$(PYTHON) dv/gls/run_gls.py --netlist $(GLS_NETLIST) --build $(GLS_BUILD) \
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --jobs $(BUILD_JOBS) \
+	  $(if $(GLS_EXTRA),--extra $(GLS_EXTRA))
 
 # Run the planted faults
 mutants:
