@@ -134,12 +134,19 @@ def percent(pair):
 
 
 def plan_points(path):
+    """Names in the first column of the tables under the Cover points heading."""
     names = []
+    inside = False
     with open(path) as handle:
-        for text in handle:
-            found = PLAN_ROW.match(text)
-            if found:
-                names.append(found.group(1))
+        lines = handle.read().split("\n")
+    for number, text in enumerate(lines):
+        underline = lines[number + 1] if number + 1 < len(lines) else ""
+        if text.strip() and underline and set(underline) <= set("-~=") and len(underline) >= 3:
+            inside = text.strip() == "Cover points"
+            continue
+        found = PLAN_ROW.match(text)
+        if inside and found:
+            names.append(found.group(1))
     return names
 
 
