@@ -56,7 +56,7 @@ plan review in `doc/design_review.rst` and the open items in
 | Cell area, the 16 program table tiles included | under 40,000 um2 | 37,374 um2 | `make synth` |
 | Setup slack at 3.125 ns, slow corner, before placement | no negative slack | worst 730 ps (`o_phv_ready` against its 40 % output budget), 1,248 ps register to register | `make synth` |
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth` |
-| RTL lines and branches hit | 90 % each | COVERAGE_FIGURE | `make coverage` |
+| RTL lines and branches hit | 90 % each | 861 of 861 lines, 249 of 249 branches, 3 constant functions excluded | `make coverage` |
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage` |
 | Proofs | pass, each with its depth | 13 of 13 (see below) | `make formal` |
 | Planted faults | 30, at most 2 waived | MUTANT_FIGURE | `make mutants` |
