@@ -90,6 +90,37 @@ response and the packet pipeline as a unit of its own:
 Timing before placement uses ideal clocks, no wire load and no reset paths, so
 it is only a first check. The layout results are in the section below.
 
+## Layout
+
+`make pnr UNIT=<unit> UNIT_SIZE=<size>` takes one unit through the stock
+OpenROAD flow on asap7, from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`,
+at 3.125 ns with both corners (WC for setup, BC for hold). The SDC gives every
+port of a unit its own minimum and maximum delay from what drives or loads it
+in the block. `syn/pnr_report.py` then fails on a missing report or section,
+an unrouted net, a router DRC violation or negative slack. The whole block
+(about 284,000 cells after synthesis) is too large to lay out at once, so
+each unit runs alone. A unit under 40,000 cells runs at full size. The
+crossbar runs with `GATHER_LANES` of 8 (`UNIT_SIZE=lanes8`), because each of
+its 64 lanes is the same 224-to-1 byte select behind the same X1 lane map, so
+fewer lanes keep the longest path of each stage.
+
+| Unit | Size | RTL | Cells | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | DRC | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `gdp_valid_decoder` | full | before the scan test enable | 16,916 | 2,818 | 1,155 | 19.4 | 0 | `make pnr` |
+| `gdp_out_framer` | full | before tlast and tuser were held low without a beat | 3,762 | 643 | 63.6 | 54.4 | 0 | `make pnr` |
+
+Cells are counted after layout without fill and tap cells, and the area is the
+placed design area. The crossbar, the updater, the merger, `gdp_pkt_pipe` and
+the tables with APB have not been laid out yet (see `doc/known_issues.rst`).
+The block's area figure stays the one from `make synth`.
+
+`make gls GLS_NETLIST=<netlist>` simulates the netlist of `make synth` with the
+platform's cell models and the project's own models of `fakeregfile_32x46`
+and the clock gate cell. It checks in Icarus that every control output is
+known in every cycle after a reset started from X, and runs the smoke and
+known-answer tests on the netlist in Verilator. Its first run found
+`o_m_tlast` and `o_m_tuser` unknown after reset, which the framer now fixes.
+
 ## Building and testing
 
 The test command is:
