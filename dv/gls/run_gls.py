@@ -153,6 +153,7 @@ def main():
     parser.add_argument("--cells", required=True, help="the platform's verilog/stdcell folder")
     parser.add_argument("--extra", nargs="*", default=[], help="more cell models")
     parser.add_argument("--tests", nargs="+", default=["smoke", "kat"])
+    parser.add_argument("--checks", nargs="+", choices=["reset", "top"], default=["reset", "top"])
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=7200)
     options = parser.parse_args()
@@ -174,11 +175,13 @@ def main():
 
     # Run both checks
     results = []
-    say("reset check from X (Icarus)")
-    results.append(("reset from X", reset_check(build, models, netlist, options.timeout)))
-    say("top-level tests %s (Verilator)" % " ".join(options.tests))
-    results.append(("top-level tests", top_test(build, models, netlist, options.tests,
-                                                options.jobs, options.timeout)))
+    if "reset" in options.checks:
+        say("reset check from X (Icarus)")
+        results.append(("reset from X", reset_check(build, models, netlist, options.timeout)))
+    if "top" in options.checks:
+        say("top-level tests %s (Verilator)" % " ".join(options.tests))
+        results.append(("top-level tests", top_test(build, models, netlist, options.tests,
+                                                    options.jobs, options.timeout)))
 
     for label, ok in results:
         say("%-16s %s" % (label, "PASS" if ok else "FAIL"))

@@ -108,29 +108,49 @@ module tb_gls_reset;
     checks = 0;
     cycle = 0;
 
-    // Hold reset with every valid low and the data unknown
+    // Hold reset with every valid low and the data at zero
+    // With +DATA_X the data inputs are unknown instead. Gate-level X pessimism can then show X
+    // on an output whose logic ignores that data.
     rst_n = 1'b0;
     test_enable = 1'b0;
     phv_valid = 1'b0;
-    phv_data = {PHV_W{1'bx}};
-    phv_bitmap = 32'bx;
-    phv_prog = 4'bx;
-    phv_offset = 8'bx;
-    phv_l4_csum = 16'bx;
-    phv_l4_sum = 16'bx;
     s_tvalid = 1'b0;
-    s_tdata = {BEAT_W{1'bx}};
-    s_tkeep = {KEEP_W{1'bx}};
-    s_tlast = 1'bx;
-    s_tuser = 1'bx;
     m_tready = 1'b1;
     psel = 1'b0;
     penable = 1'b0;
-    pwrite = 1'bx;
-    paddr = 12'bx;
-    pwdata = 32'bx;
-    pstrb = 4'bx;
-    pprot = 3'bx;
+    if ($test$plusargs("DATA_X")) begin
+      phv_data = {PHV_W{1'bx}};
+      phv_bitmap = 32'bx;
+      phv_prog = 4'bx;
+      phv_offset = 8'bx;
+      phv_l4_csum = 16'bx;
+      phv_l4_sum = 16'bx;
+      s_tdata = {BEAT_W{1'bx}};
+      s_tkeep = {KEEP_W{1'bx}};
+      s_tlast = 1'bx;
+      s_tuser = 1'bx;
+      pwrite = 1'bx;
+      paddr = 12'bx;
+      pwdata = 32'bx;
+      pstrb = 4'bx;
+      pprot = 3'bx;
+    end else begin
+      phv_data = '0;
+      phv_bitmap = '0;
+      phv_prog = '0;
+      phv_offset = '0;
+      phv_l4_csum = '0;
+      phv_l4_sum = '0;
+      s_tdata = '0;
+      s_tkeep = '0;
+      s_tlast = 1'b0;
+      s_tuser = 1'b0;
+      pwrite = 1'b0;
+      paddr = '0;
+      pwdata = '0;
+      pstrb = '0;
+      pprot = '0;
+    end
     $display("gls reset: %0d cycles of reset from X", RESET_CYCLES);
     repeat (RESET_CYCLES) @(posedge clk);
 
