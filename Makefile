@@ -100,11 +100,12 @@ pnr:
 GLS_NETLIST ?= $(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v
 GLS_BUILD ?= build-gls
 GLS_EXTRA ?=
+GLS_CHECKS ?= reset top
 
 gls:
 	$(PYTHON) dv/gls/run_gls.py --netlist $(GLS_NETLIST) --build $(GLS_BUILD) \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --jobs $(BUILD_JOBS) \
-	  $(if $(GLS_EXTRA),--extra $(GLS_EXTRA))
+	  --checks $(GLS_CHECKS) $(if $(GLS_EXTRA),--extra $(GLS_EXTRA))
 
 # Run the planted faults
 mutants:
