@@ -18,13 +18,12 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        hold figure at the fast corner and no DRC count yet. The timing of the
        clock-gate enables after placement (review finding DR-10) is therefore
        measured only for the laid-out units
-   * - Gate-level reset check found ``o_m_tlast`` and ``o_m_tuser`` unknown
-     - The first ``make gls`` run, on a ``make synth`` netlist taken before the
-       fix, started from X and left ``o_m_tlast`` and ``o_m_tuser`` unknown in
-       every cycle after reset, because the framer drove them from buffer
-       entries that have no reset. The framer now holds both low while it has
-       no beat to send. A gate-level rerun on a netlist with the fix is listed
-       in the README's layout section only where it has been run
+   * - No top-level test has run on the netlist
+     - ``make gls`` builds the smoke and known-answer tests on the ``make
+       synth`` netlist in Verilator. That build of about 284,000 cells ran for
+       40 minutes without finishing on a loaded machine and was stopped, so no
+       top-level test has passed at gate level yet. The reset check from X
+       passes on the same netlist
    * - Two merger clock-gate enables are deep
      - The enables of the skid head and carry gates come from the merger's
        output handshake, about 19 cells and 750 ps deep at the slow corner

@@ -54,7 +54,7 @@ plan review in `doc/design_review.rst` and the open items in
 | Latency, PHV handshake to first output beat | fixed, at most 12 cycles | 10 cycles for P of 0, 63, 64, 132, 255 and H of 0, 42, 64, 192 | `make test` (`top/latency`) |
 | Idle output cycles, back-to-back packets, 64 to 9,216 bytes, 0 to 128 pushed | 0 | 0 in 700,801 beats | `make test` (`top/zero_idle`) |
 | Cell area, the 16 program table tiles included | under 40,000 um2 | 37,374 um2 | `make synth` |
-| Setup slack at 3.125 ns, slow corner, before placement | no negative slack | worst 730 ps (`o_phv_ready` against its 40 % output budget), 1,248 ps register to register | `make synth` |
+| Setup slack at 3.125 ns, slow corner, before placement | no negative slack | worst 740 ps (`o_phv_ready` against its 40 % output budget), 1,248 ps register to register | `make synth` |
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth` |
 | RTL lines and branches hit | 90 % each | 861 of 861 lines, 249 of 249 branches, 3 constant functions excluded | `make coverage` |
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage` |
@@ -118,8 +118,15 @@ The block's area figure stays the one from `make synth`.
 platform's cell models and the project's own models of `fakeregfile_32x46`
 and the clock gate cell. It checks in Icarus that every control output is
 known in every cycle after a reset started from X, and runs the smoke and
-known-answer tests on the netlist in Verilator. Its first run found
-`o_m_tlast` and `o_m_tuser` unknown after reset, which the framer now fixes.
+known-answer tests on the netlist in Verilator. `GLS_CHECKS=reset` runs the
+reset check alone.
+
+| Gate-level check | Netlist | Result | Make target |
+|---|---|---|---|
+| Control outputs known after a reset from X, data inputs at zero | `make synth` of the current RTL | 448 of 448 checks over 64 cycles | `make gls` |
+| The same with the data inputs unknown (`+DATA_X`) | the same | 448 of 448 | `make gls` (the reset check's binary run by hand with `+DATA_X`) |
+| The same, data inputs unknown | `make synth` before the framer held tlast and tuser low | 320 of 448, `o_m_tlast` and `o_m_tuser` unknown in every cycle | `make gls` |
+| Smoke and known-answer tests on the netlist | - | not run to the end: the Verilator build of the 284,000-cell netlist ran for 40 minutes without finishing | `make gls` |
 
 ## Building and testing
 
