@@ -105,11 +105,12 @@ plan.
        of the top, the decoder and the updater are clocked through clock gates
        behind ``gdp_clock_gate``, and the advance drives three gates. The
        crossbar's X1 and X2 registers are gated on their load enables
-     - ``make synth`` area by unit (37,309 um2 in all, against 41,252 um2
+     - ``make synth`` area by unit (37,374 um2 in all, against 41,252 um2
        before the gates), and every top-level test in ``make test`` runs
-       through the gates. Layout timing of the gated clocks and of the
-       remaining enables is not run yet, because ``make pnr`` does not exist
-       yet
+       through the gates. ``make pnr`` times the enables after clock tree
+       synthesis through the gates, at both corners, for the units it has laid
+       out (the decoder and the framer, listed in the README). The other units
+       are not laid out yet
    * - DR-11
      - Area rows left out the slot state carried to the head and the program
        capture register
