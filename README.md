@@ -59,7 +59,7 @@ plan review in `doc/design_review.rst` and the open items in
 | RTL lines and branches hit | 90 % each | 861 of 861 lines, 249 of 249 branches, 3 constant functions excluded | `make coverage` |
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage` |
 | Proofs | pass, each with its depth | 13 of 13 (see below) | `make formal` |
-| Planted faults | 30, at most 2 waived | MUTANT_FIGURE | `make mutants` |
+| Planted faults | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
 
 The proofs, with what was reduced, are listed in `doc/testplan.rst`:
 
