@@ -5,5 +5,6 @@ ifneq ($(UNIT_SIZE),full)
 export VERILOG_TOP_PARAMS = GATHER_LANES $(patsubst lanes%,%,$(UNIT_SIZE))
 endif
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.50
+# Leave room for the gather wiring, which overflowed the global router at 40% utilization
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.40
