@@ -18,53 +18,34 @@ module gdp_apb_regs_formal
     input logic                          i_idle
 );
 
-  localparam logic [APB_ADDR_W-3:0] REG_COMMIT = 10'h010;
   localparam logic [APB_ADDR_W-3:0] REG_READBACK = 10'h011;
 
-  // Request fields held through an access
-  typedef struct packed {
-    logic                  write;
-    logic [APB_ADDR_W-1:0] addr;
-    logic [APB_DATA_W-1:0] data;
-    logic [3:0]            strobe;
-  } request_t;
+  logic                                    started;
+  logic  [      SLOT_W-1:0]                slot_r;
 
-  logic                                       started_r = 1'b0;
-  logic     [      SLOT_W-1:0]                slot_r;
-  logic                                       setup_r;
-  logic                                       waiting_r;
-  request_t                                   request;
-  request_t                                   request_r;
+  logic  [  APB_DATA_W-1:0]                prdata;
+  logic                                    pready;
+  logic                                    pslverr;
+  logic                                    enable;
+  logic  [   MAX_LEN_W-1:0]                max_len;
+  logic                                    active_bank;
+  logic  [   NUM_BANKS-1:0][NUM_PROGS-1:0] prog_valid;
+  logic                                    rb_hold;
+  logic                                    rb_en;
+  logic  [TABLE_ADDR_W-1:0]                rb_addr;
+  logic                                    wr_en;
+  logic  [TABLE_ADDR_W-1:0]                wr_addr;
+  prog_t                                   wr_prog;
 
-  logic     [  APB_DATA_W-1:0]                prdata;
-  logic                                       pready;
-  logic                                       pslverr;
-  logic                                       enable;
-  logic     [   MAX_LEN_W-1:0]                max_len;
-  logic                                       active_bank;
-  logic     [   NUM_BANKS-1:0][NUM_PROGS-1:0] prog_valid;
-  logic                                       rb_hold;
-  logic                                       rb_en;
-  logic     [TABLE_ADDR_W-1:0]                rb_addr;
-  logic                                       wr_en;
-  logic     [TABLE_ADDR_W-1:0]                wr_addr;
-  prog_t                                      wr_prog;
-
-  logic     [             1:0]                wait_count;
-  logic                                       bank;
-  logic                                       swap;
-  logic                                       used;
-  logic     [             7:0]                base;
-  logic     [             6:0]                len;
-  logic     [             4:0]                index;
-  logic                                       push;
-  logic                                       pop;
-  policy_t                                    policy;
-  logic                                       rules_ok;
-  logic                                       access;
-  logic                                       commit_end;
-  slot_t                                      written;
-  logic                                       command_setup;
+  logic  [             1:0]                wait_count;
+  logic                                    bank;
+  logic                                    swap;
+  logic                                    commit_end;
+  logic                                    rules_ok;
+  logic                                    slot_ok;
+  logic                                    policy_ok;
+  logic                                    word_ok;
+  logic                                    access;
 
   gdp_apb_regs u_dut (
       .i_clk        (i_clk),
@@ -96,29 +77,47 @@ module gdp_apb_regs_formal
   );
 
   gdp_apb_regs_track u_track (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_psel    (i_psel),
-      .i_penable (i_penable),
-      .i_pwrite  (i_pwrite),
-      .i_paddr   (i_paddr),
-      .i_pwdata  (i_pwdata),
-      .i_pstrb   (i_pstrb),
-      .i_pready  (pready),
-      .i_pslverr (pslverr),
-      .i_rb_prog (i_rb_prog),
-      .i_slot    (slot_r),
-      .o_wait    (wait_count),
-      .o_bank    (bank),
-      .o_swap    (swap),
-      .o_used    (used),
-      .o_base    (base),
-      .o_len     (len),
-      .o_index   (index),
-      .o_push    (push),
-      .o_pop     (pop),
-      .o_policy  (policy),
-      .o_rules_ok(rules_ok)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_pwrite      (i_pwrite),
+      .i_paddr       (i_paddr),
+      .i_pwdata      (i_pwdata),
+      .i_pstrb       (i_pstrb),
+      .i_pready      (pready),
+      .i_pslverr     (pslverr),
+      .i_rb_prog     (i_rb_prog),
+      .i_slot        (slot_r),
+      .i_stage_slot  (u_dut.stage_slot_r[slot_r]),
+      .i_stage_policy(u_dut.stage_policy_r),
+      .i_wr_prog     (wr_prog),
+      .o_wait        (wait_count),
+      .o_bank        (bank),
+      .o_swap        (swap),
+      .o_commit_end  (commit_end),
+      .o_rules_ok    (rules_ok),
+      .o_slot_ok     (slot_ok),
+      .o_policy_ok   (policy_ok),
+      .o_word_ok     (word_ok)
+  );
+
+  // Hold the master to the APB rules and check the response lemmas
+  gdp_apb_port_formal u_port (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .i_pstrb        (i_pstrb),
+      .i_pready       (pready),
+      .i_pready_r     (u_dut.pready_r),
+      .i_commit_write (u_dut.commit_write_r),
+      .i_readback_read(u_dut.readback_read_r),
+      .i_readback_load(u_dut.readback_load_r),
+      .o_started      (started)
   );
 
   // Follow one staged slot, the same in every cycle
@@ -126,41 +125,11 @@ module gdp_apb_regs_formal
     slot_r <= slot_r;
   end
 
-  // Track the APB phases
-  assign access  = i_psel & i_penable;
-  assign request = '{write: i_pwrite, addr: i_paddr, data: i_pwdata, strobe: i_pstrb};
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-    setup_r   <= i_rst_n & i_psel & ~i_penable;
-    waiting_r <= i_rst_n & access & ~pready;
-    request_r <= request;
-  end
-
-  // Start in reset and follow the APB master rules
-  always_ff @(posedge i_clk) begin
-    if (!started_r) begin
-      m_reset_first : assume (!i_rst_n);
-    end
-    if (!i_rst_n) begin
-      m_idle_in_reset : assume (!i_psel);
-    end
-    m_enable_selected : assume (!i_penable || i_psel);
-    if (started_r && i_rst_n) begin
-      m_access_after_setup : assume (!access || setup_r || waiting_r);
-      m_setup_then_access : assume (!setup_r || (access && request == request_r));
-      m_wait_holds : assume (!waiting_r || (access && request == request_r));
-    end
-  end
-
-  // Second access cycle of a COMMIT with its strobe
-  assign commit_end = access && i_pwrite && i_paddr[APB_ADDR_W-1:2] == REG_COMMIT && i_pstrb[0]
-      && wait_count == 2'd1;
-  assign written = wr_prog.slots[slot_r];
+  assign access = i_psel & i_penable;
 
   // Check the properties
   always_ff @(posedge i_clk) begin
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       a_ready_bound : assert (!(access && !pready && wait_count == 2'd2));
       a_bank_model : assert (active_bank == bank);
       a_write_shadow : assert (!wr_en || wr_addr[TABLE_ADDR_W-1] == !bank);
@@ -168,42 +137,62 @@ module gdp_apb_regs_formal
       assert (!wr_en || (commit_end && pready && !pslverr
           && wr_addr[PROG_IDX_W-1:0] == i_pwdata[PROG_IDX_W-1:0]));
       a_write_rules : assert (!wr_en || rules_ok);
-      a_write_word :
-      assert (!wr_en || (wr_prog.policy == policy && written.base == base
-          && written.len_m1 == 6'(len - 7'd1) && written.index == index && written.push == push
-          && written.pop == pop));
+      a_write_word : assert (!wr_en || word_ok);
     end
   end
 
-  // Induction lemmas on the staging buffer and the registered response
-  assign command_setup = request_r.write && request_r.strobe[0]
-      && (request_r.addr[APB_ADDR_W-1:2] == REG_COMMIT
-          || request_r.addr[APB_ADDR_W-1:2] == REG_READBACK);
-
+  // Induction lemmas on the staging buffer
   always_ff @(posedge i_clk) begin
-    if (started_r && i_rst_n) begin
-      a_wait_read : assert (!u_dut.readback_read_r || !u_dut.pready_r);
-      a_commit_ends : assert (!u_dut.commit_write_r || u_dut.pready_r);
-      a_readback_ends : assert (!u_dut.readback_load_r || u_dut.pready_r);
-      a_wait_cause : assert (u_dut.pready_r || u_dut.readback_read_r || (setup_r && command_setup));
-      a_setup_idle :
-      assert (!setup_r
-          || (!u_dut.commit_write_r && !u_dut.readback_read_r && !u_dut.readback_load_r));
-      a_setup_ready : assert (!setup_r || u_dut.pready_r == !command_setup);
-      a_staged_slot : assert (u_dut.stage_slot_r[slot_r] == {pop, push, index, len, base});
-      a_staged_policy : assert (u_dut.stage_policy_r == policy);
+    if (started && i_rst_n) begin
+      a_staged_slot : assert (slot_ok);
+      a_staged_policy : assert (policy_ok);
     end
   end
 
-  // Reach a refused COMMIT, a READBACK to its end and a second SWAP. A passed COMMIT needs all
-  // 32 slots written first, about 70 cycles, which is beyond the cover depth.
+`ifdef GDP_FORMAL_WRITE
+  localparam logic [APB_ADDR_W-3:0] REG_STAGE_SLOT = 10'h040;
+  localparam logic [APB_ADDR_W-3:0] REG_COMMIT = 10'h010;
+
+  logic [SLOT_W:0] transfer_r;
+
+  // Count the completed transfers
   always_ff @(posedge i_clk) begin
-    if (started_r && i_rst_n) begin
+    if (!i_rst_n) begin
+      transfer_r <= '0;
+    end else if (access && pready && !transfer_r[SLOT_W]) begin
+      transfer_r <= transfer_r + 1'b1;
+    end
+  end
+
+  // Write the staged slots in order and then COMMIT. The solver picks the data, the strobes and
+  // the idle cycles. A free order took longer than the time limit at the first reachable step.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && i_psel) begin
+      m_slots_in_order :
+      assume (transfer_r[SLOT_W]
+          || (i_pwrite && i_paddr[APB_ADDR_W-1:2] == (REG_STAGE_SLOT | 10'(transfer_r[SLOT_W-1:0]))));
+      m_commit_last :
+      assume (!transfer_r[SLOT_W]
+          || (i_pwrite && i_paddr[APB_ADDR_W-1:2] == REG_COMMIT && i_pstrb[0]));
+    end
+  end
+
+  // Reach a passed COMMIT that writes the table
+  always_ff @(posedge i_clk) begin
+    if (started && i_rst_n) begin
+      c_commit_written : cover (commit_end && pready && !pslverr && wr_en);
+    end
+  end
+`else
+  // Reach a refused COMMIT, a READBACK to its end and a second SWAP
+  always_ff @(posedge i_clk) begin
+    if (started && i_rst_n) begin
       c_commit_refused : cover (commit_end && pready && pslverr);
       c_readback_end :
       cover (access && i_paddr[APB_ADDR_W-1:2] == REG_READBACK && pready && wait_count == 2'd2);
       c_second_swap : cover (swap && bank);
     end
   end
+`endif
 
 endmodule

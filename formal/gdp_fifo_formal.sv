@@ -53,10 +53,13 @@ module gdp_fifo_formal #(
       .i_data      (i_data),
       .i_pop       (i_pop),
       .i_pick      (i_pick),
+      .i_rd_addr   (u_dut.rd_addr_r),
       .o_count     (count),
       .o_watching  (watching),
       .o_watch_data(watch_data),
-      .o_ahead     (ahead)
+      .o_ahead     (ahead),
+      .o_tail_addr (tail_addr),
+      .o_watch_addr(watch_addr)
   );
 
   always_ff @(posedge i_clk) begin
@@ -73,10 +76,6 @@ module gdp_fifo_formal #(
       m_no_underflow : assume (!(i_pop && count == '0));
     end
   end
-
-  // Locate the tail and the watched entry from the read address
-  assign tail_addr  = ADDR_W'((u_dut.rd_addr_r + count) % DEPTH);
-  assign watch_addr = ADDR_W'((u_dut.rd_addr_r + ahead) % DEPTH);
 
   // Check the properties
   always_ff @(posedge i_clk) begin

@@ -20,50 +20,33 @@ module gdp_prog_table_formal
     input logic                          i_pick
 );
 
-  localparam logic [APB_ADDR_W-3:0] REG_COMMIT = 10'h010;
-  localparam logic [APB_ADDR_W-3:0] REG_READBACK = 10'h011;
+  logic                                    started;
+  logic                                    fire;
+  logic  [TABLE_ADDR_W-1:0]                entry_addr;
+  prog_t                                   entry;
 
-  // Request fields held through an access
-  typedef struct packed {
-    logic                  write;
-    logic [APB_ADDR_W-1:0] addr;
-    logic [APB_DATA_W-1:0] data;
-    logic [3:0]            strobe;
-  } request_t;
+  logic  [  APB_DATA_W-1:0]                prdata;
+  logic                                    pready;
+  logic                                    pslverr;
+  logic                                    enable;
+  logic  [   MAX_LEN_W-1:0]                max_len;
+  logic                                    active_bank;
+  logic  [   NUM_BANKS-1:0][NUM_PROGS-1:0] prog_valid;
+  logic                                    rb_hold;
+  logic                                    rb_en;
+  logic  [TABLE_ADDR_W-1:0]                rb_addr;
+  prog_t                                   rb_prog;
+  logic                                    wr_en;
+  logic  [TABLE_ADDR_W-1:0]                wr_addr;
+  prog_t                                   wr_prog;
+  prog_t                                   prog;
 
-  logic                                       started_r = 1'b0;
-  logic                                       setup_r;
-  logic                                       waiting_r;
-  request_t                                   request;
-  request_t                                   request_r;
-  logic                                       command_setup;
-  logic                                       access;
-  logic                                       fire;
-  logic     [TABLE_ADDR_W-1:0]                entry_addr;
-  prog_t                                      entry;
-
-  logic     [  APB_DATA_W-1:0]                prdata;
-  logic                                       pready;
-  logic                                       pslverr;
-  logic                                       enable;
-  logic     [   MAX_LEN_W-1:0]                max_len;
-  logic                                       active_bank;
-  logic     [   NUM_BANKS-1:0][NUM_PROGS-1:0] prog_valid;
-  logic                                       rb_hold;
-  logic                                       rb_en;
-  logic     [TABLE_ADDR_W-1:0]                rb_addr;
-  prog_t                                      rb_prog;
-  logic                                       wr_en;
-  logic     [TABLE_ADDR_W-1:0]                wr_addr;
-  prog_t                                      wr_prog;
-  prog_t                                      prog;
-
-  logic     [             1:0]                wait_count;
-  logic                                       bank;
-  logic                                       swap;
-  logic                                       serving;
-  logic                                       fire_bank_r;
-  prog_t                                      expect_prog;
+  logic  [             1:0]                wait_count;
+  logic                                    bank;
+  logic                                    swap;
+  logic                                    serving;
+  logic                                    fire_bank_r;
+  prog_t                                   expect_prog;
 
   gdp_apb_regs u_apb_regs (
       .i_clk        (i_clk),
@@ -110,29 +93,47 @@ module gdp_prog_table_formal
   );
 
   gdp_apb_regs_track u_regs_track (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_psel    (i_psel),
-      .i_penable (i_penable),
-      .i_pwrite  (i_pwrite),
-      .i_paddr   (i_paddr),
-      .i_pwdata  (i_pwdata),
-      .i_pstrb   (i_pstrb),
-      .i_pready  (pready),
-      .i_pslverr (pslverr),
-      .i_rb_prog (rb_prog),
-      .i_slot    ('0),
-      .o_wait    (wait_count),
-      .o_bank    (bank),
-      .o_swap    (swap),
-      .o_used    (),
-      .o_base    (),
-      .o_len     (),
-      .o_index   (),
-      .o_push    (),
-      .o_pop     (),
-      .o_policy  (),
-      .o_rules_ok()
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_pwrite      (i_pwrite),
+      .i_paddr       (i_paddr),
+      .i_pwdata      (i_pwdata),
+      .i_pstrb       (i_pstrb),
+      .i_pready      (pready),
+      .i_pslverr     (pslverr),
+      .i_rb_prog     (rb_prog),
+      .i_slot        ('0),
+      .i_stage_slot  ('0),
+      .i_stage_policy('0),
+      .i_wr_prog     ('0),
+      .o_wait        (wait_count),
+      .o_bank        (bank),
+      .o_swap        (swap),
+      .o_commit_end  (),
+      .o_rules_ok    (),
+      .o_slot_ok     (),
+      .o_policy_ok   (),
+      .o_word_ok     ()
+  );
+
+  // Hold the master to the APB rules and check the response lemmas
+  gdp_apb_port_formal u_port (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .i_pstrb        (i_pstrb),
+      .i_pready       (pready),
+      .i_pready_r     (u_apb_regs.pready_r),
+      .i_commit_write (u_apb_regs.commit_write_r),
+      .i_readback_read(u_apb_regs.readback_read_r),
+      .i_readback_load(u_apb_regs.readback_load_r),
+      .o_started      (started)
   );
 
   // The PHV port takes a PHV only while enabled and out of a READBACK hold
@@ -152,60 +153,24 @@ module gdp_prog_table_formal
       .o_expect (expect_prog)
   );
 
-  // Track the APB phases
-  assign access  = i_psel & i_penable;
-  assign request = '{write: i_pwrite, addr: i_paddr, data: i_pwdata, strobe: i_pstrb};
-
+  // Remember the bank of the picked packet's read
   always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-    setup_r   <= i_rst_n & i_psel & ~i_penable;
-    waiting_r <= i_rst_n & access & ~pready;
-    request_r <= request;
     if (fire && i_pick) begin
       fire_bank_r <= bank;
     end
   end
 
-  // Start in reset and follow the APB master rules
-  always_ff @(posedge i_clk) begin
-    if (!started_r) begin
-      m_reset_first : assume (!i_rst_n);
-    end
-    if (!i_rst_n) begin
-      m_idle_in_reset : assume (!i_psel);
-    end
-    m_enable_selected : assume (!i_penable || i_psel);
-    if (started_r && i_rst_n) begin
-      m_access_after_setup : assume (!access || setup_r || waiting_r);
-      m_setup_then_access : assume (!setup_r || (access && request == request_r));
-      m_wait_holds : assume (!waiting_r || (access && request == request_r));
-    end
-  end
-
   // Check the properties
   always_ff @(posedge i_clk) begin
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       a_bank_model : assert (active_bank == bank);
       a_packet_word : assert (!serving || prog == expect_prog);
     end
   end
 
-  // Induction lemmas on the read register, the capture register and the registered response
-  assign command_setup = request_r.write && request_r.strobe[0]
-      && (request_r.addr[APB_ADDR_W-1:2] == REG_COMMIT
-          || request_r.addr[APB_ADDR_W-1:2] == REG_READBACK);
-
+  // Induction lemmas on the read register and the capture register
   always_ff @(posedge i_clk) begin
-    if (started_r && i_rst_n) begin
-      a_wait_read : assert (!u_apb_regs.readback_read_r || !u_apb_regs.pready_r);
-      a_commit_ends : assert (!u_apb_regs.commit_write_r || u_apb_regs.pready_r);
-      a_readback_ends : assert (!u_apb_regs.readback_load_r || u_apb_regs.pready_r);
-      a_wait_cause :
-      assert (u_apb_regs.pready_r || u_apb_regs.readback_read_r || (setup_r && command_setup));
-      a_setup_idle :
-      assert (!setup_r || (!u_apb_regs.commit_write_r && !u_apb_regs.readback_read_r
-          && !u_apb_regs.readback_load_r));
-      a_setup_ready : assert (!setup_r || u_apb_regs.pready_r == !command_setup);
+    if (started && i_rst_n) begin
       a_read_word :
       assert (!(serving && u_prog_table.pkt_read_r)
           || u_prog_table.u_array.g_model.rdata_r[PROG_BITS-1:0] == expect_prog);
@@ -216,7 +181,7 @@ module gdp_prog_table_formal
 
   // Reach a packet read in a SWAP cycle and a word held across a READBACK
   always_ff @(posedge i_clk) begin
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       c_fire_with_swap : cover (fire && swap);
       c_served_after_swap : cover (serving && !fire && fire_bank_r != bank);
       c_held_over_readback : cover (serving && rb_en);

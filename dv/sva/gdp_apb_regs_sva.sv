@@ -24,72 +24,55 @@ module gdp_apb_regs_sva
     input policy_t                       i_stage_policy
 );
 
-  localparam logic [APB_ADDR_W-3:0] REG_COMMIT = 10'h010;
-
   logic                 access;
-  logic                 commit_end;
   logic [          1:0] wait_count;
   logic                 bank;
+  logic                 commit_end;
   logic [NUM_SLOTS-1:0] rules_ok;
-  logic [NUM_SLOTS-1:0] staged_ok;
-  logic [NUM_SLOTS-1:0] written_ok;
+  logic [NUM_SLOTS-1:0] slot_ok;
   logic [NUM_SLOTS-1:0] policy_ok;
+  logic [NUM_SLOTS-1:0] word_ok;
 
   // Follow every staged slot
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
-    logic    [1:0] wait_slot;
-    logic          bank_slot;
-    logic          used;
-    logic    [7:0] base;
-    logic    [6:0] len;
-    logic    [4:0] index;
-    logic          push;
-    logic          pop;
-    policy_t       policy;
-    slot_t         written;
+    logic [1:0] wait_slot;
+    logic       bank_slot;
+    logic       commit_end_slot;
 
     gdp_apb_regs_track u_track (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_psel    (i_psel),
-        .i_penable (i_penable),
-        .i_pwrite  (i_pwrite),
-        .i_paddr   (i_paddr),
-        .i_pwdata  (i_pwdata),
-        .i_pstrb   (i_pstrb),
-        .i_pready  (i_pready),
-        .i_pslverr (i_pslverr),
-        .i_rb_prog (i_rb_prog),
-        .i_slot    (SLOT_W'(s)),
-        .o_wait    (wait_slot),
-        .o_bank    (bank_slot),
-        .o_swap    (),
-        .o_used    (used),
-        .o_base    (base),
-        .o_len     (len),
-        .o_index   (index),
-        .o_push    (push),
-        .o_pop     (pop),
-        .o_policy  (policy),
-        .o_rules_ok(rules_ok[s])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_psel        (i_psel),
+        .i_penable     (i_penable),
+        .i_pwrite      (i_pwrite),
+        .i_paddr       (i_paddr),
+        .i_pwdata      (i_pwdata),
+        .i_pstrb       (i_pstrb),
+        .i_pready      (i_pready),
+        .i_pslverr     (i_pslverr),
+        .i_rb_prog     (i_rb_prog),
+        .i_slot        (SLOT_W'(s)),
+        .i_stage_slot  (i_stage_slot[s]),
+        .i_stage_policy(i_stage_policy),
+        .i_wr_prog     (i_wr_prog),
+        .o_wait        (wait_slot),
+        .o_bank        (bank_slot),
+        .o_swap        (),
+        .o_commit_end  (commit_end_slot),
+        .o_rules_ok    (rules_ok[s]),
+        .o_slot_ok     (slot_ok[s]),
+        .o_policy_ok   (policy_ok[s]),
+        .o_word_ok     (word_ok[s])
     );
-
-    assign written = i_wr_prog.slots[s];
-    assign staged_ok[s] = (i_stage_slot[s] == {pop, push, index, len, base});
-    assign policy_ok[s] = (i_stage_policy == policy);
-    assign written_ok[s] = (i_wr_prog.policy == policy) && (written.base == base)
-        && (written.len_m1 == 6'(len - 7'd1)) && (written.index == index)
-        && (written.push == push) && (written.pop == pop);
 
     if (s == 0) begin : g_first
       assign wait_count = wait_slot;
       assign bank = bank_slot;
+      assign commit_end = commit_end_slot;
     end
   end
 
   assign access = i_psel & i_penable;
-  assign commit_end = access && i_pwrite && i_paddr[APB_ADDR_W-1:2] == REG_COMMIT && i_pstrb[0]
-      && wait_count == 2'd1;
 
   // Check the properties
   a_ready_bound :
@@ -107,11 +90,11 @@ module gdp_apb_regs_sva
   a_write_rules :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> &rules_ok);
   a_write_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> &written_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> &word_ok);
 
   // Check the induction lemmas
   a_staged_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &staged_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &slot_ok);
   a_staged_policy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &policy_ok);
 

@@ -19,23 +19,24 @@ module gdp_apb_regs_track
     // Entry that a READBACK loads
     input prog_t i_rb_prog,
 
-    // Staged slot to follow
-    input logic [SLOT_W-1:0] i_slot,
+    // Staged slot to follow, its staged value and the word written to the table
+    input logic    [SLOT_W-1:0] i_slot,
+    input logic    [      21:0] i_stage_slot,
+    input policy_t              i_stage_policy,
+    input prog_t                i_wr_prog,
 
-    output logic    [1:0] o_wait,
-    output logic          o_bank,
-    output logic          o_swap,
-    output logic          o_used,
-    output logic    [7:0] o_base,
-    output logic    [6:0] o_len,
-    output logic    [4:0] o_index,
-    output logic          o_push,
-    output logic          o_pop,
-    output policy_t       o_policy,
-    output logic          o_rules_ok
+    output logic [1:0] o_wait,
+    output logic       o_bank,
+    output logic       o_swap,
+    output logic       o_commit_end,
+    output logic       o_rules_ok,
+    output logic       o_slot_ok,
+    output logic       o_policy_ok,
+    output logic       o_word_ok
 );
 
   localparam logic [APB_ADDR_W-3:0] REG_SWAP = 10'h003;
+  localparam logic [APB_ADDR_W-3:0] REG_COMMIT = 10'h010;
   localparam logic [APB_ADDR_W-3:0] REG_READBACK = 10'h011;
   localparam logic [APB_ADDR_W-3:0] REG_STAGE_SLOT = 10'h040;
   localparam logic [APB_ADDR_W-3:0] REG_STAGE_POLICY = 10'h060;
@@ -67,6 +68,7 @@ module gdp_apb_regs_track
   logic                     rule_3;
   logic                     rule_4;
   logic                     rule_5;
+  slot_t                    written;
 
   // Decode the completed transfers
   assign access = i_psel & i_penable;
@@ -161,15 +163,18 @@ module gdp_apb_regs_track
                 & ~(udp_named & ip4a_named & (policy_r.ip4a_slot == policy_r.udp_slot))
                 & ~(udp_named & ip4b_named & (policy_r.ip4b_slot == policy_r.udp_slot));
 
+  // Compare the followed slot with the staging buffer and the table write
+  assign written = i_wr_prog.slots[i_slot];
+
   assign o_wait = wait_r;
   assign o_bank = bank_r;
-  assign o_used = used;
-  assign o_base = base_r;
-  assign o_len = len_r;
-  assign o_index = index_r;
-  assign o_push = push_r;
-  assign o_pop = pop_r;
-  assign o_policy = policy_r;
+  assign o_commit_end = access & i_pwrite & (reg_index == REG_COMMIT) & i_pstrb[0]
+                      & (wait_r == 2'd1);
   assign o_rules_ok = rule_1 & rule_2 & rule_3 & rule_4 & rule_5;
+  assign o_slot_ok = (i_stage_slot == {pop_r, push_r, index_r, len_r, base_r});
+  assign o_policy_ok = (i_stage_policy == policy_r);
+  assign o_word_ok = (i_wr_prog.policy == policy_r) & (written.base == base_r)
+                   & (written.len_m1 == 6'(len_r - 7'd1)) & (written.index == index_r)
+                   & (written.push == push_r) & (written.pop == pop_r);
 
 endmodule

@@ -42,14 +42,14 @@ module gdp_fifo_sva #(
       .i_data      (i_data),
       .i_pop       (i_pop),
       .i_pick      (1'b1),
+      .i_rd_addr   (i_rd_addr),
       .o_count     (count),
       .o_watching  (watching),
       .o_watch_data(watch_data),
-      .o_ahead     (ahead)
+      .o_ahead     (ahead),
+      .o_tail_addr (tail_addr),
+      .o_watch_addr(watch_addr)
   );
-
-  assign tail_addr  = ADDR_W'((i_rd_addr + count) % DEPTH);
-  assign watch_addr = ADDR_W'((i_rd_addr + ahead) % DEPTH);
 
   // Check the properties
   a_level :

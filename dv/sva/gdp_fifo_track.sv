@@ -3,6 +3,7 @@
 module gdp_fifo_track #(
     parameter  int unsigned WIDTH   = 8,
     parameter  int unsigned DEPTH   = 16,
+    localparam int unsigned ADDR_W  = $clog2(DEPTH),
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input logic             i_clk,
@@ -12,10 +13,15 @@ module gdp_fifo_track #(
     input logic             i_pop,
     input logic             i_pick,
 
+    // Read address of the FIFO
+    input logic [ADDR_W-1:0] i_rd_addr,
+
     output logic [LEVEL_W-1:0] o_count,
     output logic               o_watching,
     output logic [  WIDTH-1:0] o_watch_data,
-    output logic [LEVEL_W-1:0] o_ahead
+    output logic [LEVEL_W-1:0] o_ahead,
+    output logic [ ADDR_W-1:0] o_tail_addr,
+    output logic [ ADDR_W-1:0] o_watch_addr
 );
 
   logic [LEVEL_W-1:0] count_r;
@@ -56,6 +62,10 @@ module gdp_fifo_track #(
       watch_data_r <= i_data;
     end
   end
+
+  // Locate the tail and the watched entry from the read address
+  assign o_tail_addr  = ADDR_W'((i_rd_addr + count_r) % DEPTH);
+  assign o_watch_addr = ADDR_W'((i_rd_addr + ahead_r) % DEPTH);
 
   assign o_count      = count_r;
   assign o_watching   = watching_r;
