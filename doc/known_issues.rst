@@ -33,15 +33,17 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
    * - The merger and framer proofs are bounded
      - ``merger_count``, ``merger_data`` and ``merger_progress`` reach depths 8,
        7 and 18 in ``make formal``. abc pdr did not close the count or the
-       progress proof within 4 minutes at full width, and no induction lemmas
-       on the merger's internals have been written. Longer orderings of
-       packets are checked only in simulation, by the concurrent twins and the
-       scoreboard
-   * - No formal cover reaches a table write
-     - A passed COMMIT needs all 32 staged slots written after reset, about 70
-       cycles, which is beyond a cover run of reasonable length. The write
-       properties of ``apb_commit`` are exercised by ``unit/apb`` in
-       simulation
+       progress proof within 4 minutes at full width. A k-induction of
+       ``merger_count`` at depth 4, with the byte counts left out and 29 trial
+       lemmas on the framer buffer, the header queue and the merger's phase
+       registers, still failed on ``a_empty_alone``. The lemmas do not yet
+       tie the merger's payload phase to its input side, which can already be
+       on the next packet, and none relates the merged byte count to the
+       tokens in the skid buffer and the carry register. The trial lemmas are
+       not part of the harness. The base case at depth 10 did not finish
+       within the 300 s limit, so such an induction must close at depth 8 or
+       less. Longer orderings of packets are checked only in
+       simulation, by the concurrent twins and the scoreboard
    * - Crossbar, updater, packet pipeline and tables over their budget rows
      - ``make synth`` gives 15,304 um2 for the crossbar (row 11,500), 6,891
        for the updater with its masked sums (row 4,500), 7,175 for

@@ -378,9 +378,11 @@ not functional operation. The reset is asserted in the first cycle of every
 trace.
 
 The observers in ``dv/sva/*_track.sv`` count handshakes and follow one packet,
-entry or slot that the solver picks. Simulation and the proofs share them. In
-a proof the pick is a free input, and in simulation every item is picked
-while none is followed.
+entry or slot that the solver picks. Simulation and the proofs share them,
+together with the comparisons that a proof and its twin both make, such as the
+staged-slot and written-word checks of the register file. In a proof the pick
+is a free input, and in simulation every item is picked while none is
+followed.
 
 The smtbmc engines use bitwuzla. Yices is not used, because yices 2.7.0
 answered sat to an unsat bit-vector query from the merger harness (a 64-bit
@@ -463,6 +465,13 @@ answered sat to an unsat bit-vector query from the merger harness (a 64-bit
      - At most 4 packets announced and not yet through their header, input
        packets of at most 8 beats, last-beat byte enables on lanes 0 to n - 1,
        one MAX_LEN per run
+   * - ``apb_write``
+     - A COMMIT that passes rules R1 to R5 and writes the table entry is
+       reachable
+     - smtbmc
+     - cover, depth 69, step 68 only
+     - The master writes the 32 staged slots in order and then the COMMIT.
+       Data, strobes and idle cycles are free
    * - ``fifo_cover``, ``xbar_cover``, ``apb_cover``, ``table_cover``,
        ``merger_cover``
      - Cover statements that show the assumptions leave the checked cases
@@ -473,11 +482,13 @@ answered sat to an unsat bit-vector query from the merger harness (a 64-bit
      - cover, depth 8 to 14
      - As the matching proof
 
-The merger and framer proofs are bounded. abc pdr did not close the count or
-the progress proof within 4 minutes at full width. A passed COMMIT needs all
-32 slots written first, about 70 cycles, so no cover reaches a table write.
-The write properties are exercised in simulation, where ``unit/apb`` commits
-programs with the twins compiled in.
+The merger and framer proofs are bounded, for the reasons given in
+``known_issues.rst``. A passed COMMIT needs all 32 staged slots written after
+reset, so ``apb_write`` first reaches it in step 68. The task checks that step
+only (``skip 68``), because proving the earlier steps unreachable takes longer
+than finding the trace. It also has the master write the slots in order,
+because with a free order the solver did not find the trace within the 240 s
+limit.
 
 The induction lemmas name a few registers inside the units:
 ``wr_addr_r``, ``rd_addr_r`` and ``mem_r`` of ``gdp_fifo``, ``stage_slot_r``
@@ -487,9 +498,10 @@ and ``stage_policy_r`` of ``gdp_apb_regs``, and ``pkt_read_r``,
 array. ``apb_commit`` and ``table_bank`` also tie the registered response of
 ``gdp_apb_regs`` (``pready_r``, ``commit_write_r``, ``readback_read_r`` and
 ``readback_load_r``) to the phase of the access, because without that an
-induction step can start in a plain access with ``o_pready`` low. Each lemma is
-an assertion that is proved with the rest. The response lemmas are stated in
-the harnesses only and have no concurrent twin.
+induction step can start in a plain access with ``o_pready`` low. These
+response lemmas and the APB master assumptions are written once, in the
+observer ``formal/gdp_apb_port_formal.sv``, which both harnesses instantiate.
+Each lemma is an assertion that is proved with the rest.
 
 Every property also stands as a concurrent assertion in a bind file under
 ``dv/sva/``, with the same name, and runs in Verilator under ``make test``.
@@ -521,8 +533,8 @@ In simulation the merger twin checks one header byte and one payload byte of
 each followed packet against the bytes recorded at their input handshakes,
 where the proof checks every lane against the marked bytes.
 
-The last run of ``make formal`` (``JOBS=3``, on 8 cores shared with a layout
-and a synthesis run) gave the results below, about 4 minutes in all.
+The last run of ``make formal`` (``JOBS=2``, on 8 cores shared with other
+runs) gave the results below, about 5 minutes in all.
 
 .. list-table::
    :header-rows: 1
@@ -533,43 +545,46 @@ and a synthesis run) gave the results below, about 4 minutes in all.
      - Time (s)
    * - ``fifo_full``
      - PASS
-     - 1.5
+     - 1.7
    * - ``fifo_odd``
      - PASS
-     - 18.0
+     - 15.9
    * - ``fifo_cover``
      - PASS
-     - 1.6
+     - 1.4
    * - ``xbar_beats``
      - PASS
-     - 27.7
+     - 23.4
    * - ``xbar_cover``
      - PASS
-     - 19.6
+     - 19.9
    * - ``apb_commit``
      - PASS
-     - 34.3
+     - 42.6
    * - ``apb_cover``
      - PASS
-     - 27.1
+     - 28.1
+   * - ``apb_write``
+     - PASS
+     - 92.1
    * - ``table_bank``
      - PASS
-     - 19.1
+     - 24.8
    * - ``table_cover``
      - PASS
-     - 6.6
+     - 5.3
    * - ``merger_count``
      - PASS
-     - 118.2
+     - 124.7
    * - ``merger_data``
      - PASS
-     - 86.4
+     - 75.1
    * - ``merger_progress``
      - PASS
-     - 97.6
+     - 72.5
    * - ``merger_cover``
      - PASS
-     - 25.6
+     - 23.4
 
 Choices made where the specification is open
 --------------------------------------------

@@ -19,10 +19,17 @@ module gdp_apb_regs_sva
     input logic  [TABLE_ADDR_W-1:0] i_wr_addr,
     input prog_t                    i_wr_prog,
 
-    // Staging buffer named by the induction lemmas
+    // Staging buffer and response registers named by the induction lemmas
     input logic    [NUM_SLOTS-1:0][21:0] i_stage_slot,
-    input policy_t                       i_stage_policy
+    input policy_t                       i_stage_policy,
+    input logic                          i_pready_r,
+    input logic                          i_commit_write,
+    input logic                          i_readback_read,
+    input logic                          i_readback_load
 );
+
+  localparam logic [APB_ADDR_W-3:0] REG_COMMIT = 10'h010;
+  localparam logic [APB_ADDR_W-3:0] REG_READBACK = 10'h011;
 
   logic                 access;
   logic [          1:0] wait_count;
@@ -32,6 +39,8 @@ module gdp_apb_regs_sva
   logic [NUM_SLOTS-1:0] slot_ok;
   logic [NUM_SLOTS-1:0] policy_ok;
   logic [NUM_SLOTS-1:0] word_ok;
+  logic                 setup_r;
+  logic                 command_setup_r;
 
   // Follow every staged slot
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
@@ -74,6 +83,13 @@ module gdp_apb_regs_sva
 
   assign access = i_psel & i_penable;
 
+  // Note a setup phase and whether it starts a COMMIT or READBACK
+  always_ff @(posedge i_clk) begin
+    setup_r <= i_rst_n & i_psel & ~i_penable;
+    command_setup_r <= i_pwrite & i_pstrb[0]
+        & ((i_paddr[APB_ADDR_W-1:2] == REG_COMMIT) | (i_paddr[APB_ADDR_W-1:2] == REG_READBACK));
+  end
+
   // Check the properties
   a_ready_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -97,25 +113,44 @@ module gdp_apb_regs_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &slot_ok);
   a_staged_policy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &policy_ok);
+  a_wait_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_readback_read |-> !i_pready_r);
+  a_commit_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_write |-> i_pready_r);
+  a_readback_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_readback_load |-> i_pready_r);
+  a_wait_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pready_r || i_readback_read || (setup_r && command_setup_r));
+  a_setup_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setup_r |-> !i_commit_write && !i_readback_read && !i_readback_load);
+  a_setup_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setup_r |-> i_pready_r == !command_setup_r);
 
 endmodule
 
 bind gdp_apb_regs gdp_apb_regs_sva u_apb_regs_sva (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_psel        (i_psel),
-    .i_penable     (i_penable),
-    .i_pwrite      (i_pwrite),
-    .i_paddr       (i_paddr),
-    .i_pwdata      (i_pwdata),
-    .i_pstrb       (i_pstrb),
-    .i_pready      (o_pready),
-    .i_pslverr     (o_pslverr),
-    .i_active_bank (o_active_bank),
-    .i_rb_prog     (i_rb_prog),
-    .i_wr_en       (o_wr_en),
-    .i_wr_addr     (o_wr_addr),
-    .i_wr_prog     (o_wr_prog),
-    .i_stage_slot  (stage_slot_r),
-    .i_stage_policy(stage_policy_r)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_psel         (i_psel),
+    .i_penable      (i_penable),
+    .i_pwrite       (i_pwrite),
+    .i_paddr        (i_paddr),
+    .i_pwdata       (i_pwdata),
+    .i_pstrb        (i_pstrb),
+    .i_pready       (o_pready),
+    .i_pslverr      (o_pslverr),
+    .i_active_bank  (o_active_bank),
+    .i_rb_prog      (i_rb_prog),
+    .i_wr_en        (o_wr_en),
+    .i_wr_addr      (o_wr_addr),
+    .i_wr_prog      (o_wr_prog),
+    .i_stage_slot   (stage_slot_r),
+    .i_stage_policy (stage_policy_r),
+    .i_pready_r     (pready_r),
+    .i_commit_write (commit_write_r),
+    .i_readback_read(readback_read_r),
+    .i_readback_load(readback_load_r)
 );
