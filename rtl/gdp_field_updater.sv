@@ -2,7 +2,10 @@
 
 module gdp_field_updater
   import gdp_pkg::*;
-(
+#(
+    // Layout runs sum fewer IPv4 headers, the other IPv4 slots take the UDP sum and length.
+    parameter int unsigned IP4_SUMS = 2
+) (
     input  logic                          i_clk,
     input  logic                          i_test_enable,
     input  logic                          i_advance,
@@ -35,6 +38,10 @@ module gdp_field_updater
   localparam logic [WORD_ADDR_W-1:0] PH6_FIRST_WORD = 7'd4;
   localparam logic [WORD_ADDR_W-1:0] PH6_WORDS = 7'd16;
   localparam logic [WORD_W-1:0] UDP_PROTOCOL = 16'd17;
+
+  if (IP4_SUMS > NUM_IP4) begin : g_bad_sums
+    $error("gdp_field_updater sums at most %0d IPv4 headers", NUM_IP4);
+  end
 
   typedef logic [PHV_WORDS-1:0] word_mask_t;
   typedef logic [WORD_W-1:0] word_t;
@@ -341,8 +348,8 @@ module gdp_field_updater
     stage2_nxt.udp_csum_bit = policy.udp_csum;
     for (int unsigned k = 0; k < NUM_IP4; k++) begin
       stage2_nxt.packet.ip4_word[k] = ip4_start_p1[k][WORD_ADDR_W-1:0];
+      stage2_nxt.packet.ip4_len_old[k] = (k < IP4_SUMS) ? ip4_len_old_p1[k] : udp_len_old_p1;
     end
-    stage2_nxt.packet.ip4_len_old = ip4_len_old_p1;
     stage2_nxt.packet.udp_word = udp_start_p1[WORD_ADDR_W-1:0];
     stage2_nxt.packet.udp_len_old = udp_len_old_p1;
     stage2_nxt.packet.ph_ipv6 = policy.ph_ipv6;
@@ -380,16 +387,22 @@ module gdp_field_updater
   end
 
   // Compress the three masked sums
+  // An IPv4 slot without its own sum takes the UDP rows rather than zero, so the sums of
+  // stages 4 and 5 keep the inputs and depth they have in the full unit.
   for (genvar k = 0; k < NUM_IP4; k++) begin : g_ip4_sum
-    gdp_masked_sum #(
-        .NUM_IN (PHV_WORDS),
-        .NUM_OUT(TREE_ROWS),
-        .WORD_W (WORD_W)
-    ) u_ip4_sum (
-        .i_word(word_p2),
-        .i_mask(stage2_r.ip4_mask[k]),
-        .o_row (ip4_rows_p2[k])
-    );
+    if (k < IP4_SUMS) begin : g_own
+      gdp_masked_sum #(
+          .NUM_IN (PHV_WORDS),
+          .NUM_OUT(TREE_ROWS),
+          .WORD_W (WORD_W)
+      ) u_ip4_sum (
+          .i_word(word_p2),
+          .i_mask(stage2_r.ip4_mask[k]),
+          .o_row (ip4_rows_p2[k])
+      );
+    end else begin : g_udp
+      assign ip4_rows_p2[k] = udp_rows_p2;
+    end
   end
 
   gdp_masked_sum #(
