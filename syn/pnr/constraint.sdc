@@ -18,6 +18,7 @@ set tree_latency [dict get {
   gdp_out_framer 250
   gdp_pnr_tables 350
   gdp_pkt_pipe 350
+  gdp_field_updater 350
 } $unit]
 
 # Launch the inputs from a virtual clock that carries the tree delay
@@ -185,6 +186,20 @@ switch $unit {
     port_out {o_head_ctrl*} [expr {$flop_out + 50}]
     # Idle feeds the status register
     port_out {o_idle} 1950
+  }
+  gdp_field_updater {
+    # Program table tile read (218 ps) and its wire
+    port_in {i_prog*} 450
+    # PHV taps and metadata from the packet pipeline flops
+    port_in {i_phv* i_meta*} $flop_out
+    # Emit bits and growth from the decoder flops
+    port_in {i_emitted_p2* i_growth_*} $flop_out
+    # Pipeline advance
+    port_in {i_advance} [expr {$pipe_advance + 50}]
+    # Scan enable from the block port
+    port_in {i_test_enable} $block_in
+    # Patches and flags feed the packet pipeline's patch logic and flops
+    port_out {o_patch* o_udp_zero o_len_wrap} $logic_in
   }
   default {
     error "constraint.sdc: no port budgets for $unit"

@@ -1,0 +1,9 @@
+# Field updater layout settings
+
+# Sum fewer IPv4 headers at a reduced size (UNIT_SIZE=ip4sums0 sums none of 2)
+ifneq ($(UNIT_SIZE),full)
+export VERILOG_TOP_PARAMS = IP4_SUMS $(patsubst ip4sums%,%,$(UNIT_SIZE))
+endif
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.50
