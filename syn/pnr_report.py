@@ -13,6 +13,8 @@ DESIGN_AREA = re.compile(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.
 CELL_ROW = re.compile(r"^\s+(\S.*?)\s+(\d+)\s+([0-9.]+)\s*$")
 SLACK = re.compile(r"^slack (\w+) (setup|hold) (-?[0-9.]+(?:e[+-]?\d+)?|inf|-inf) (-?[0-9.]+)$")
 UNROUTED = re.compile(r"^unrouted (\d+)$")
+GATES = re.compile(r"^gates (\d+)$")
+GATE_ENABLE = re.compile(r"^gate_enable (\w+) (setup|hold) (-?[0-9.]+) (\S+)$")
 DRC_LINE = re.compile(r"^(violation type:|\s+srcs:|\s+bbox = |\s+layer |\s+congestion information:|\s+comment:)")
 
 
@@ -99,10 +101,11 @@ def drc_count(path):
 
 
 def corner_figures(path):
-    """Return ({(corner, check): (worst, total)}, unrouted) from the corner report."""
+    """Return the slacks, unrouted nets, clock gate count and gate enable slacks."""
     text = read(path)
     slacks = {}
-    unrouted = None
+    enables = {}
+    unrouted = gates = None
     for number, line in enumerate(text.splitlines(), 1):
         found = SLACK.match(line)
         if found:
@@ -113,13 +116,25 @@ def corner_figures(path):
         if found:
             unrouted = int(found.group(1))
             continue
+        found = GATES.match(line)
+        if found:
+            gates = int(found.group(1))
+            continue
+        found = GATE_ENABLE.match(line)
+        if found:
+            enables[(found.group(1), found.group(2))] = (float(found.group(3)), found.group(4))
+            continue
         raise ReportError("unparsed line %d in %s: %s" % (number, path, line))
     for key in (("WC", "setup"), ("BC", "hold")):
         if key not in slacks:
             raise ReportError("no %s slack at %s in %s" % (key[1], key[0], path))
+        if gates and key not in enables:
+            raise ReportError("no clock gate enable %s slack at %s in %s" % (key[1], key[0], path))
     if unrouted is None:
         raise ReportError("no unrouted net count in %s" % path)
-    return slacks, unrouted
+    if gates is None:
+        raise ReportError("no clock gate count in %s" % path)
+    return slacks, unrouted, gates, enables
 
 
 def main():
@@ -139,7 +154,7 @@ def main():
         area, utilization = final_area(os.path.join(logs, "6_report.log"))
         placed = final_cells(os.path.join(logs, "6_report.log"))
         drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
-        slacks, unrouted = corner_figures(os.path.join(reports, "6_corners.rpt"))
+        slacks, unrouted, gates, enables = corner_figures(os.path.join(reports, "6_corners.rpt"))
     except ReportError as error:
         print("pnr report: %s" % error)
         print("pnr report: FAIL")
@@ -153,6 +168,9 @@ def main():
     for (corner, check), (worst, total) in sorted(slacks.items()):
         print("%-5s slack at %-2s       worst %.1f ps, total negative %.1f ps"
               % (check, corner, worst, total))
+    print("clock gates              %d" % gates)
+    for (corner, check), (slack, start) in sorted(enables.items()):
+        print("gate enable %-5s at %-2s worst %.1f ps from %s" % (check, corner, slack, start))
     print("router DRC violations    %d" % drc)
     print("unrouted nets            %d" % unrouted)
 
@@ -161,6 +179,10 @@ def main():
         failures.append("negative setup slack at WC (%.1f ps)" % setup)
     if hold < 0:
         failures.append("negative hold slack at BC (%.1f ps)" % hold)
+    for (corner, check), (slack, _) in sorted(enables.items()):
+        if slack < 0 and (corner, check) in (("WC", "setup"), ("BC", "hold")):
+            failures.append("negative %s slack at a clock gate enable at %s (%.1f ps)"
+                            % (check, corner, slack))
     if drc:
         failures.append("%d router DRC violations" % drc)
     if unrouted:

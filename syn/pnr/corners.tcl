@@ -25,6 +25,21 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $report "unrouted $unrouted"
+
+# Time the enables of the clock gates on their own, the review asks for them after placement
+set gates [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"]
+puts $report "gates [llength $gates]"
+if {[llength $gates] > 0} {
+  set enables [get_pins -of_objects $gates -filter "lib_pin_name == ENA"]
+  foreach corner $::env(CORNERS) {
+    foreach {check min_max} {setup max hold min} {
+      set path [lindex [find_timing_paths -to $enables -path_delay $min_max -scenes $corner \
+        -group_path_count 1] 0]
+      puts $report [format "gate_enable %s %s %.2f %s" $corner $check \
+        [get_property $path slack] [get_full_name [get_property $path startpoint]]]
+    }
+  }
+}
 close $report
 
 # Keep the worst paths for reading
