@@ -271,6 +271,18 @@ module tb_apb;
     model.reset();
   endtask
 
+  // Start a test from reset
+  task automatic begin_test(input string name, input int reset_cycles = 2);
+    $display("test %s: start", name);
+    apply_reset(reset_cycles);
+  endtask
+
+  // Check the table ports and close a test
+  task automatic end_test(input string name);
+    check_table_ports(name);
+    $display("test %s: done", name);
+  endtask
+
   task automatic pulse_events(input bit event_pkt_in, input frame_event_t event_frame);
     pkt_in = event_pkt_in;
     frame_event = event_frame;
@@ -296,6 +308,12 @@ module tb_apb;
       write_reg(ADDR_STAGE_SLOT + 12'(4 * s), candidate.slot[s], label);
     end
     write_reg(ADDR_STAGE_POLICY, candidate.policy, label);
+  endtask
+
+  // Stage a program and commit it with strobe 0 alone
+  task automatic stage_commit(input image_prog_t candidate, input int prog, input string label);
+    stage(candidate, label);
+    apb_check(1'b1, ADDR_COMMIT, 32'(prog), 4'h1, label);
   endtask
 
   // Legal program: Ethernet, IPv4, UDP, VXLAN, inner Ethernet, inner IPv4
@@ -345,29 +363,48 @@ module tb_apb;
       $display("  FAIL %s: reference model says '%s', case expects %s", label, rule,
                legal ? "legal" : "illegal");
     end
-    stage(candidate, label);
-    apb_check(1'b1, ADDR_COMMIT, 32'(prog), 4'h1, {label, legal ? " (legal)" : " (illegal)"});
+    stage_commit(candidate, prog, {label, legal ? " (legal)" : " (illegal)"});
+  endtask
+
+  // One slot image to write before a commit
+  typedef struct {
+    int        slot;
+    bit [31:0] image;
+    bit        legal;
+    string     label;
+  } slot_case_t;
+
+  // Overwrite one slot per case and commit after each
+  task automatic commit_slots(inout image_prog_t candidate, inout int prog,
+                              input slot_case_t cases[]);
+    foreach (cases[i]) begin
+      candidate.slot[cases[i].slot] = cases[i].image;
+      commit_case(candidate, prog++ % 16, cases[i].legal, cases[i].label);
+    end
+  endtask
+
+  // Write a register and read it straight back
+  task automatic write_read(input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strobe, input string label);
+    apb_check(1'b1, addr, wdata, strobe, label);
+    read_reg(addr, label);
   endtask
 
   // Tests
 
   task automatic test_reset_values();
-    $display("test reset_values: start");
-    apply_reset(3);
+    begin_test("reset_values", 3);
     read_all("reset value");
     check_outputs("reset value");
     check(model.max_len == 14'd9344 && !model.enable, "reset_values: model reset state");
-    check_table_ports("reset_values");
-    $display("test reset_values: done");
+    end_test("reset_values");
   endtask
 
   task automatic test_first_cycle();
     logic [31:0] rdata;
     logic        error;
     int          cycles;
-    $display("test first_cycle: start");
-
-    apply_reset(2);
+    begin_test("first_cycle");
     apb_transfer(1'b0, ADDR_ID, '0, 4'h0, rdata, error, cycles);
     check(rdata === 32'h4744_0100 && error === 1'b0 && cycles == 1,
           $sformatf("first_cycle: ID read right after reset gave 0x%08h error %0b cycles %0d",
@@ -378,13 +415,11 @@ module tb_apb;
     check_outputs("first_cycle ctrl");
 
     apply_reset(2);
-    write_reg(ADDR_STAGE_SLOT + 12'h7C, 32'hFFFF_FFFF, "first_cycle slot");
-    read_reg(ADDR_STAGE_SLOT + 12'h7C, "first_cycle slot");
+    write_read(ADDR_STAGE_SLOT + 12'h7C, 32'hFFFF_FFFF, 4'hF, "first_cycle slot");
 
     apply_reset(2);
     apb_check(1'b1, ADDR_COMMIT, 32'h3, 4'hF, "first_cycle commit of reset staging");
-    check_table_ports("first_cycle");
-    $display("test first_cycle: done");
+    end_test("first_cycle");
   endtask
 
   task automatic test_access_types();
@@ -392,17 +427,13 @@ module tb_apb;
                                   ADDR_PKT_OUT, ADDR_ERRORS, ADDR_TRUNCS, ADDR_DROPS};
     logic [11:0] write_only[$] = '{ADDR_SWAP, ADDR_CNT_CLEAR, ADDR_COMMIT, ADDR_READBACK};
     logic [31:0] values[$] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5A5_5A5A, 32'h5A5A_A5A5};
-    $display("test access_types: start");
-    apply_reset(2);
+    begin_test("access_types");
 
     // Read-write registers keep their defined bits only
     foreach (values[v]) begin
-      write_reg(ADDR_CTRL, values[v], "RW CTRL");
-      read_reg(ADDR_CTRL, "RW CTRL");
-      write_reg(ADDR_MAX_LEN, values[v] | 32'h40, "RW MAX_LEN");
-      read_reg(ADDR_MAX_LEN, "RW MAX_LEN");
-      write_reg(ADDR_STAGE_POLICY, values[v], "RW STAGE_POLICY");
-      read_reg(ADDR_STAGE_POLICY, "RW STAGE_POLICY");
+      write_read(ADDR_CTRL, values[v], 4'hF, "RW CTRL");
+      write_read(ADDR_MAX_LEN, values[v] | 32'h40, 4'hF, "RW MAX_LEN");
+      write_read(ADDR_STAGE_POLICY, values[v], 4'hF, "RW STAGE_POLICY");
       for (int s = 0; s < NUM_SLOTS; s++) begin
         write_reg(ADDR_STAGE_SLOT + 12'(4 * s), values[v] ^ 32'(s * 32'h0101_0101),
                   "RW STAGE_SLOT");
@@ -441,22 +472,17 @@ module tb_apb;
 
     // Error status clears on ones
     read_reg(ADDR_ERR_STATUS, "W1C");
-    write_reg(ADDR_ERR_STATUS, 32'h0000_0001, "W1C bit 0");
-    read_reg(ADDR_ERR_STATUS, "W1C");
-    write_reg(ADDR_ERR_STATUS, 32'hFFFF_FF00, "W1C upper bits");
-    read_reg(ADDR_ERR_STATUS, "W1C");
-    write_reg(ADDR_ERR_STATUS, 32'h0000_00FF, "W1C all");
-    read_reg(ADDR_ERR_STATUS, "W1C");
-    check_table_ports("access_types");
-    $display("test access_types: done");
+    write_read(ADDR_ERR_STATUS, 32'h0000_0001, 4'hF, "W1C bit 0");
+    write_read(ADDR_ERR_STATUS, 32'hFFFF_FF00, 4'hF, "W1C upper bits");
+    write_read(ADDR_ERR_STATUS, 32'h0000_00FF, 4'hF, "W1C all");
+    end_test("access_types");
   endtask
 
   task automatic test_unmapped();
     int mapped_words[$];
     bit mapped;
     int count;
-    $display("test unmapped: start");
-    apply_reset(2);
+    begin_test("unmapped");
     mapped_words = '{'h000, 'h001, 'h002, 'h003, 'h004, 'h005, 'h006, 'h008, 'h009, 'h00A,
                      'h00B, 'h00C, 'h00D, 'h010, 'h011, 'h060};
     for (int s = 0; s < NUM_SLOTS; s++) mapped_words.push_back('h040 + s);
@@ -477,45 +503,35 @@ module tb_apb;
     check(count == 1024 - 48, $sformatf("unmapped: %0d unmapped words, expected 976", count));
     read_all("after unmapped writes");
     check_outputs("after unmapped writes");
-    check_table_ports("unmapped");
-    $display("test unmapped: done");
+    end_test("unmapped");
   endtask
 
   task automatic test_strobes();
     image_prog_t candidate;
-    $display("test strobes: start");
-    apply_reset(2);
+    begin_test("strobes");
 
     // Every strobe pattern on every read-write register
     for (int strobe = 0; strobe < 16; strobe++) begin
-      apb_check(1'b1, ADDR_CTRL, $urandom, 4'(strobe), "strobe CTRL");
-      read_reg(ADDR_CTRL, "strobe CTRL");
-      apb_check(1'b1, ADDR_MAX_LEN, $urandom | 32'h0000_2000, 4'(strobe), "strobe MAX_LEN");
-      read_reg(ADDR_MAX_LEN, "strobe MAX_LEN");
-      apb_check(1'b1, ADDR_STAGE_POLICY, $urandom, 4'(strobe), "strobe STAGE_POLICY");
-      read_reg(ADDR_STAGE_POLICY, "strobe STAGE_POLICY");
-      apb_check(1'b1, ADDR_STAGE_SLOT + 12'(4 * strobe), $urandom, 4'(strobe), "strobe STAGE_SLOT");
-      read_reg(ADDR_STAGE_SLOT + 12'(4 * strobe), "strobe STAGE_SLOT");
+      write_read(ADDR_CTRL, $urandom, 4'(strobe), "strobe CTRL");
+      write_read(ADDR_MAX_LEN, $urandom | 32'h0000_2000, 4'(strobe), "strobe MAX_LEN");
+      write_read(ADDR_STAGE_POLICY, $urandom, 4'(strobe), "strobe STAGE_POLICY");
+      write_read(ADDR_STAGE_SLOT + 12'(4 * strobe), $urandom, 4'(strobe), "strobe STAGE_SLOT");
       pulse_events(1'b0, '{err: 8'hFF, err_pkt: 1'b1, trunc: 1'b0, drop: 1'b0, pkt_out: 1'b0});
-      apb_check(1'b1, ADDR_ERR_STATUS, 32'h0000_00AA, 4'(strobe), "strobe ERR_STATUS");
-      read_reg(ADDR_ERR_STATUS, "strobe ERR_STATUS");
+      write_read(ADDR_ERR_STATUS, 32'h0000_00AA, 4'(strobe), "strobe ERR_STATUS");
       check_outputs("strobe");
     end
 
     // MAX_LEN floor under partial writes
     write_reg(ADDR_MAX_LEN, 32'h0000_2480, "MAX_LEN");
     apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_0000, 4'h1, "MAX_LEN low byte 0, high kept");
-    apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_0040, 4'h2, "MAX_LEN high byte 0 leaves 0x40");
-    read_reg(ADDR_MAX_LEN, "MAX_LEN");
-    apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_003F, 4'h1, "MAX_LEN to 63");
-    read_reg(ADDR_MAX_LEN, "MAX_LEN");
+    write_read(ADDR_MAX_LEN, 32'h0000_0040, 4'h2, "MAX_LEN high byte 0 leaves 0x40");
+    write_read(ADDR_MAX_LEN, 32'h0000_003F, 4'h1, "MAX_LEN to 63");
     apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_0000, 4'h3, "MAX_LEN to 0");
     apb_check(1'b1, ADDR_MAX_LEN, 32'hFFFF_0000, 4'hF, "MAX_LEN to 0 with upper bits");
     apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_0040, 4'h0, "MAX_LEN no strobe");
     apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_3FFF, 4'hF, "MAX_LEN to 16383");
     apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_003F, 4'h1, "MAX_LEN low byte only, high kept");
-    apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_0040, 4'hF, "MAX_LEN to 64");
-    read_reg(ADDR_MAX_LEN, "MAX_LEN");
+    write_read(ADDR_MAX_LEN, 32'h0000_0040, 4'hF, "MAX_LEN to 64");
     check_outputs("MAX_LEN");
 
     // Command registers act only with strobe 0
@@ -547,16 +563,14 @@ module tb_apb;
     read_reg(ADDR_STAGE_POLICY, "READBACK strobes");
     apb_check(1'b1, ADDR_READBACK, 32'h0000_0004, 4'h1, "READBACK with strobe 0");
     read_reg(ADDR_STAGE_POLICY, "READBACK strobes");
-    check_table_ports("strobes");
-    $display("test strobes: done");
+    end_test("strobes");
   endtask
 
   task automatic test_commit_rules();
     image_prog_t base;
     image_prog_t candidate;
     int          prog;
-    $display("test commit_rules: start");
-    apply_reset(2);
+    begin_test("commit_rules");
     base = legal_program();
     prog = 0;
 
@@ -564,33 +578,22 @@ module tb_apb;
 
     // R1 length and extent, on slot 0 below the UDP slot
     candidate = base;
-    candidate.slot[0] = make_slot(0, 0, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R1 LEN 0");
-    candidate.slot[0] = make_slot(0, 1, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b1, "R1 LEN 1");
-    candidate.slot[0] = make_slot(0, 64, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b1, "R1 LEN 64");
-    candidate.slot[0] = make_slot(0, 65, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R1 LEN 65");
-    candidate.slot[0] = make_slot(0, 127, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R1 LEN 127");
-    candidate.slot[0] = make_slot(160, 64, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b1, "R1 BASE+LEN 224");
-    candidate.slot[0] = make_slot(161, 64, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R1 BASE+LEN 225");
-    candidate.slot[0] = make_slot(223, 1, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b1, "R1 BASE 223 LEN 1");
-    candidate.slot[0] = make_slot(224, 1, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R1 BASE 224 LEN 1");
-    candidate.slot[0] = make_slot(255, 1, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R1 BASE 255 LEN 1");
-    candidate.slot[0] = make_slot(200, 64, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R1 BASE 200 LEN 64");
+    commit_slots(candidate, prog, '{
+      '{0, make_slot(0, 0, 0, 1'b0, 1'b0), 1'b0, "R1 LEN 0"},
+      '{0, make_slot(0, 1, 0, 1'b0, 1'b0), 1'b1, "R1 LEN 1"},
+      '{0, make_slot(0, 64, 0, 1'b0, 1'b0), 1'b1, "R1 LEN 64"},
+      '{0, make_slot(0, 65, 0, 1'b0, 1'b0), 1'b0, "R1 LEN 65"},
+      '{0, make_slot(0, 127, 0, 1'b0, 1'b0), 1'b0, "R1 LEN 127"},
+      '{0, make_slot(160, 64, 0, 1'b0, 1'b0), 1'b1, "R1 BASE+LEN 224"},
+      '{0, make_slot(161, 64, 0, 1'b0, 1'b0), 1'b0, "R1 BASE+LEN 225"},
+      '{0, make_slot(223, 1, 0, 1'b0, 1'b0), 1'b1, "R1 BASE 223 LEN 1"},
+      '{0, make_slot(224, 1, 0, 1'b0, 1'b0), 1'b0, "R1 BASE 224 LEN 1"},
+      '{0, make_slot(255, 1, 0, 1'b0, 1'b0), 1'b0, "R1 BASE 255 LEN 1"},
+      '{0, make_slot(200, 64, 0, 1'b0, 1'b0), 1'b0, "R1 BASE 200 LEN 64"}});
     candidate.slot[0] = make_slot(0, 14, 0, 1'b1, 1'b0);
-    candidate.slot[31] = make_slot(250, 0, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R1 pushed slot 31 LEN 0");
-    candidate.slot[31] = make_slot(250, 0, 0, 1'b0, 1'b1);
-    commit_case(candidate, prog++ % 16, 1'b0, "R1 popped slot 31 LEN 0");
+    commit_slots(candidate, prog, '{
+      '{31, make_slot(250, 0, 0, 1'b0, 1'b0), 1'b0, "R1 pushed slot 31 LEN 0"},
+      '{31, make_slot(250, 0, 0, 1'b0, 1'b1), 1'b0, "R1 popped slot 31 LEN 0"}});
 
     // Unused slots are exempt from every rule
     candidate = base;
@@ -606,24 +609,16 @@ module tb_apb;
       slot = (n == 0) ? 1 : 5;
       name = (n == 0) ? "R2 IP4A" : "R2 IP4B";
       candidate = base;
-      candidate.slot[slot] = make_slot(96, 60, slot, 1'b0, 1'b0);
-      commit_case(candidate, prog++ % 16, 1'b1, {name, " LEN 60"});
-      candidate.slot[slot] = make_slot(96, 24, slot, 1'b0, 1'b0);
-      commit_case(candidate, prog++ % 16, 1'b1, {name, " LEN 24"});
-      candidate.slot[slot] = make_slot(96, 22, slot, 1'b0, 1'b0);
-      commit_case(candidate, prog++ % 16, 1'b0, {name, " LEN 22"});
-      candidate.slot[slot] = make_slot(96, 64, slot, 1'b0, 1'b0);
-      commit_case(candidate, prog++ % 16, 1'b0, {name, " LEN 64"});
-      candidate.slot[slot] = make_slot(96, 16, slot, 1'b0, 1'b0);
-      commit_case(candidate, prog++ % 16, 1'b0, {name, " LEN 16"});
-      candidate.slot[slot] = make_slot(96, 20, slot, 1'b0, 1'b0);
-      commit_case(candidate, prog++ % 16, 1'b1, {name, " LEN 20"});
-      candidate.slot[slot] = make_slot(97, 20, slot, 1'b0, 1'b0);
-      commit_case(candidate, prog++ % 16, 1'b0, {name, " odd BASE"});
-      candidate.slot[slot] = make_slot(96, 20, slot, 1'b1, 1'b1);
-      commit_case(candidate, prog++ % 16, 1'b0, {name, " slot unused"});
-      candidate.slot[slot] = make_slot(96, 20, slot, 1'b1, 1'b0);
-      commit_case(candidate, prog++ % 16, 1'b1, {name, " slot pushed"});
+      commit_slots(candidate, prog, '{
+        '{slot, make_slot(96, 60, slot, 1'b0, 1'b0), 1'b1, {name, " LEN 60"}},
+        '{slot, make_slot(96, 24, slot, 1'b0, 1'b0), 1'b1, {name, " LEN 24"}},
+        '{slot, make_slot(96, 22, slot, 1'b0, 1'b0), 1'b0, {name, " LEN 22"}},
+        '{slot, make_slot(96, 64, slot, 1'b0, 1'b0), 1'b0, {name, " LEN 64"}},
+        '{slot, make_slot(96, 16, slot, 1'b0, 1'b0), 1'b0, {name, " LEN 16"}},
+        '{slot, make_slot(96, 20, slot, 1'b0, 1'b0), 1'b1, {name, " LEN 20"}},
+        '{slot, make_slot(97, 20, slot, 1'b0, 1'b0), 1'b0, {name, " odd BASE"}},
+        '{slot, make_slot(96, 20, slot, 1'b1, 1'b1), 1'b0, {name, " slot unused"}},
+        '{slot, make_slot(96, 20, slot, 1'b1, 1'b0), 1'b1, {name, " slot pushed"}}});
 
       // Named by one bit only, and not named at all
       candidate = base;
@@ -647,35 +642,26 @@ module tb_apb;
 
     // R3 UDP slot and the slots above it
     candidate = base;
-    candidate.slot[2] = make_slot(116, 8, 2, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b1, "R3 UDP LEN 8");
-    candidate.slot[2] = make_slot(116, 6, 2, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R3 UDP LEN 6");
-    candidate.slot[2] = make_slot(116, 7, 2, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R3 UDP LEN 7");
-    candidate.slot[2] = make_slot(116, 9, 2, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R3 UDP LEN 9 odd");
-    candidate.slot[2] = make_slot(116, 64, 2, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b1, "R3 UDP LEN 64");
-    candidate.slot[2] = make_slot(117, 8, 2, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R3 UDP odd BASE");
-    candidate.slot[2] = make_slot(116, 8, 2, 1'b1, 1'b1);
-    commit_case(candidate, prog++ % 16, 1'b0, "R3 UDP slot unused");
+    commit_slots(candidate, prog, '{
+      '{2, make_slot(116, 8, 2, 1'b0, 1'b0), 1'b1, "R3 UDP LEN 8"},
+      '{2, make_slot(116, 6, 2, 1'b0, 1'b0), 1'b0, "R3 UDP LEN 6"},
+      '{2, make_slot(116, 7, 2, 1'b0, 1'b0), 1'b0, "R3 UDP LEN 7"},
+      '{2, make_slot(116, 9, 2, 1'b0, 1'b0), 1'b0, "R3 UDP LEN 9 odd"},
+      '{2, make_slot(116, 64, 2, 1'b0, 1'b0), 1'b1, "R3 UDP LEN 64"},
+      '{2, make_slot(117, 8, 2, 1'b0, 1'b0), 1'b0, "R3 UDP odd BASE"},
+      '{2, make_slot(116, 8, 2, 1'b1, 1'b1), 1'b0, "R3 UDP slot unused"}});
     candidate = base;
-    candidate.slot[3] = make_slot(125, 8, 3, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R3 slot above UDP odd BASE");
-    candidate.slot[3] = make_slot(124, 7, 3, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R3 slot above UDP odd LEN");
-    candidate.slot[3] = make_slot(125, 7, 3, 1'b1, 1'b1);
-    commit_case(candidate, prog++ % 16, 1'b1, "R3 unused slot above UDP odd");
+    commit_slots(candidate, prog, '{
+      '{3, make_slot(125, 8, 3, 1'b0, 1'b0), 1'b0, "R3 slot above UDP odd BASE"},
+      '{3, make_slot(124, 7, 3, 1'b0, 1'b0), 1'b0, "R3 slot above UDP odd LEN"},
+      '{3, make_slot(125, 7, 3, 1'b1, 1'b1), 1'b1, "R3 unused slot above UDP odd"}});
     candidate = base;
-    candidate.slot[31] = make_slot(1, 8, 9, 1'b1, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R3 pushed slot 31 odd BASE");
-    candidate.slot[31] = make_slot(2, 8, 9, 1'b0, 1'b1);
-    commit_case(candidate, prog++ % 16, 1'b1, "R3 popped slot 31 even");
+    commit_slots(candidate, prog, '{
+      '{31, make_slot(1, 8, 9, 1'b1, 1'b0), 1'b0, "R3 pushed slot 31 odd BASE"},
+      '{31, make_slot(2, 8, 9, 1'b0, 1'b1), 1'b1, "R3 popped slot 31 even"}});
     candidate = base;
-    candidate.slot[0] = make_slot(1, 13, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b1, "R3 odd slot below UDP");
+    commit_slots(candidate, prog, '{
+      '{0, make_slot(1, 13, 0, 1'b0, 1'b0), 1'b1, "R3 odd slot below UDP"}});
     candidate = base;
     candidate.slot[3] = make_slot(125, 7, 3, 1'b0, 1'b0);
     candidate.policy[22:21] = 2'b00;
@@ -685,13 +671,11 @@ module tb_apb;
 
     // UDP as slot 0 and as slot 31
     candidate = base;
-    candidate.slot[0] = make_slot(0, 8, 0, 1'b0, 1'b0);
     candidate.policy[20:16] = 5'd0;
-    commit_case(candidate, prog++ % 16, 1'b1, "R3 UDP slot 0");
-    candidate.slot[0] = make_slot(0, 14, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b1, "R3 UDP slot 0 LEN 14");
-    candidate.slot[0] = make_slot(0, 13, 0, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R3 UDP slot 0 LEN 13");
+    commit_slots(candidate, prog, '{
+      '{0, make_slot(0, 8, 0, 1'b0, 1'b0), 1'b1, "R3 UDP slot 0"},
+      '{0, make_slot(0, 14, 0, 1'b0, 1'b0), 1'b1, "R3 UDP slot 0 LEN 14"},
+      '{0, make_slot(0, 13, 0, 1'b0, 1'b0), 1'b0, "R3 UDP slot 0 LEN 13"}});
     candidate = base;
     candidate.slot[31] = make_slot(200, 8, 9, 1'b0, 1'b0);
     candidate.slot[2] = make_slot(117, 7, 2, 1'b0, 1'b0);
@@ -703,30 +687,23 @@ module tb_apb;
     candidate = base;
     candidate.policy[6:5] = 2'b00;
     candidate.policy[14:13] = 2'b00;
-    candidate.slot[1] = make_slot(96, 20, 1, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b1, "R4 IPv4 PH LEN 20");
-    candidate.slot[1] = make_slot(96, 19, 1, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R4 IPv4 PH LEN 19");
-    candidate.slot[1] = make_slot(97, 20, 1, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R4 IPv4 PH odd BASE");
-    candidate.slot[1] = make_slot(96, 20, 1, 1'b1, 1'b1);
-    commit_case(candidate, prog++ % 16, 1'b0, "R4 PH slot unused");
+    commit_slots(candidate, prog, '{
+      '{1, make_slot(96, 20, 1, 1'b0, 1'b0), 1'b1, "R4 IPv4 PH LEN 20"},
+      '{1, make_slot(96, 19, 1, 1'b0, 1'b0), 1'b0, "R4 IPv4 PH LEN 19"},
+      '{1, make_slot(97, 20, 1, 1'b0, 1'b0), 1'b0, "R4 IPv4 PH odd BASE"},
+      '{1, make_slot(96, 20, 1, 1'b1, 1'b1), 1'b0, "R4 PH slot unused"}});
     candidate.policy[29] = 1'b1;
-    candidate.slot[1] = make_slot(96, 40, 1, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b1, "R4 IPv6 PH LEN 40");
-    candidate.slot[1] = make_slot(96, 39, 1, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R4 IPv6 PH LEN 39");
-    candidate.slot[1] = make_slot(96, 20, 1, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R4 IPv6 PH LEN 20");
-    candidate.slot[1] = make_slot(98, 40, 1, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b1, "R4 IPv6 PH BASE 98");
-    candidate.slot[1] = make_slot(99, 40, 1, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R4 IPv6 PH odd BASE");
+    commit_slots(candidate, prog, '{
+      '{1, make_slot(96, 40, 1, 1'b0, 1'b0), 1'b1, "R4 IPv6 PH LEN 40"},
+      '{1, make_slot(96, 39, 1, 1'b0, 1'b0), 1'b0, "R4 IPv6 PH LEN 39"},
+      '{1, make_slot(96, 20, 1, 1'b0, 1'b0), 1'b0, "R4 IPv6 PH LEN 20"},
+      '{1, make_slot(98, 40, 1, 1'b0, 1'b0), 1'b1, "R4 IPv6 PH BASE 98"},
+      '{1, make_slot(99, 40, 1, 1'b0, 1'b0), 1'b0, "R4 IPv6 PH odd BASE"}});
     candidate.policy[21] = 1'b0;
     commit_case(candidate, prog++ % 16, 1'b1, "R4 UDP_CSUM clear, bad PH ignored");
     candidate.policy[22:21] = 2'b01;
-    candidate.slot[1] = make_slot(96, 39, 1, 1'b0, 1'b0);
-    commit_case(candidate, prog++ % 16, 1'b0, "R4 UDP_CSUM only, IPv6 PH LEN 39");
+    commit_slots(candidate, prog, '{
+      '{1, make_slot(96, 39, 1, 1'b0, 1'b0), 1'b0, "R4 UDP_CSUM only, IPv6 PH LEN 39"}});
     candidate = base;
     candidate.policy[28:24] = 5'd2;
     commit_case(candidate, prog++ % 16, 1'b0, "R4 PH on the UDP slot, LEN 8");
@@ -757,8 +734,7 @@ module tb_apb;
     read_reg(ADDR_PROG_VALID, "commit_rules");
     check_outputs("commit_rules");
     $display("test commit_rules: %0d cases", prog);
-    check_table_ports("commit_rules");
-    $display("test commit_rules: done");
+    end_test("commit_rules");
   endtask
 
   task automatic test_commit_timing();
@@ -769,8 +745,7 @@ module tb_apb;
     int          cycles;
     int          writes;
     prog_t       previous;
-    $display("test commit_timing: start");
-    apply_reset(2);
+    begin_test("commit_timing");
 
     for (int bank = 0; bank < 2; bank++) begin
       candidate = round_trip_program(bank + 3);
@@ -813,32 +788,24 @@ module tb_apb;
     read_reg(ADDR_PROG_VALID, "commit_timing illegal");
 
     // Back-to-back commits of the same program number overwrite
-    candidate = round_trip_program(6);
-    stage(candidate, "commit_timing overwrite");
-    apb_check(1'b1, ADDR_COMMIT, 32'h0000_0009, 4'h1, "commit_timing overwrite");
+    stage_commit(round_trip_program(6), 9, "commit_timing overwrite");
     candidate = round_trip_program(7);
-    stage(candidate, "commit_timing overwrite");
-    apb_check(1'b1, ADDR_COMMIT, 32'h0000_0009, 4'h1, "commit_timing overwrite");
+    stage_commit(candidate, 9, "commit_timing overwrite");
     check(table_entry[16 + 9] === to_prog_word(candidate), "commit_timing: overwrite lost");
-    check_table_ports("commit_timing");
-    $display("test commit_timing: done");
+    end_test("commit_timing");
   endtask
 
   task automatic test_readback();
-    image_prog_t candidate;
     image_prog_t scribble;
     response_t   expected;
     logic [31:0] rdata;
     logic        error;
     int          cycles;
     int          reads;
-    $display("test readback: start");
-    apply_reset(2);
+    begin_test("readback");
 
     // Commit to the shadow bank, scribble over staging, read it back
-    candidate = round_trip_program(11);
-    stage(candidate, "readback");
-    apb_check(1'b1, ADDR_COMMIT, 32'h0000_0006, 4'h1, "readback commit");
+    stage_commit(round_trip_program(11), 6, "readback commit");
     scribble = round_trip_program(12);
     scribble.policy = 32'h7F7F_7F7F;
     stage(scribble, "readback scribble");
@@ -883,18 +850,12 @@ module tb_apb;
     // Readback then commit gives the same word
     apb_check(1'b1, ADDR_COMMIT, 32'h0000_0008, 4'h1, "commit of read-back program");
     check(table_entry[24] === table_entry[22], "readback: recommitted word differs");
-    check_table_ports("readback");
-    $display("test readback: done");
+    end_test("readback");
   endtask
 
   task automatic test_swap();
-    image_prog_t candidate;
-    $display("test swap: start");
-    apply_reset(2);
-    candidate = round_trip_program(21);
-    stage(candidate, "swap");
-
-    apb_check(1'b1, ADDR_COMMIT, 32'h0000_0002, 4'h1, "swap commit to bank 1");
+    begin_test("swap");
+    stage_commit(round_trip_program(21), 2, "swap commit to bank 1");
     check(trace_wr_addr[2] === 5'd18, $sformatf("swap: commit address %0d, expected 18",
                                                 trace_wr_addr[2]));
     write_reg(ADDR_SWAP, 32'h1, "swap to bank 1");
@@ -924,14 +885,12 @@ module tb_apb;
     end
     read_reg(ADDR_STATUS, "swap repeated");
     check_outputs("swap repeated");
-    check_table_ports("swap");
-    $display("test swap: done");
+    end_test("swap");
   endtask
 
   task automatic test_counters();
     frame_event_t frame;
-    $display("test counters: start");
-    apply_reset(2);
+    begin_test("counters");
 
     // Each event alone
     pulse_events(1'b1, '0);
@@ -973,14 +932,12 @@ module tb_apb;
         read_reg(ADDR_PKT_IN + 12'(4 * d), "counter clear");
       end
     end
-    check_table_ports("counters");
-    $display("test counters: done");
+    end_test("counters");
   endtask
 
   task automatic test_same_cycle();
     frame_event_t all;
-    $display("test same_cycle: start");
-    apply_reset(2);
+    begin_test("same_cycle");
     all = '{err: 8'hFF, err_pkt: 1'b1, trunc: 1'b1, drop: 1'b1, pkt_out: 1'b1};
 
     // Clear and event of one counter ends at 1, other counters count on
@@ -1033,8 +990,7 @@ module tb_apb;
     apb_check(1'b1, ADDR_CTRL, 32'h1, 4'h1, "CTRL with events", 1'b1, all);
     read_reg(ADDR_PKT_IN, "CTRL with events");
     check_outputs("CTRL with events");
-    check_table_ports("same_cycle");
-    $display("test same_cycle: done");
+    end_test("same_cycle");
   endtask
 
   // Drive a command transfer by hand and reset it in access cycle stop_cycle
@@ -1075,14 +1031,12 @@ module tb_apb;
   endtask
 
   task automatic test_reset_mid_command();
-    image_prog_t candidate;
-    prog_t       previous;
+    prog_t previous;
     $display("test reset_mid_command: start");
 
     for (int stop = 1; stop <= 2; stop++) begin
       apply_reset(2);
-      candidate = round_trip_program(30 + stop);
-      stage(candidate, "reset in COMMIT");
+      stage(round_trip_program(30 + stop), "reset in COMMIT");
       previous = table_entry[16 + 12];
       reset_during_command(ADDR_COMMIT, 12, stop, $sformatf("reset in COMMIT cycle %0d", stop));
       check(table_entry[16 + 12] === previous,
@@ -1093,9 +1047,7 @@ module tb_apb;
 
     for (int stop = 1; stop <= 3; stop++) begin
       apply_reset(2);
-      candidate = round_trip_program(40 + stop);
-      stage(candidate, "reset in READBACK");
-      apb_check(1'b1, ADDR_COMMIT, 32'h0000_000D, 4'h1, "reset in READBACK commit");
+      stage_commit(round_trip_program(40 + stop), 13, "reset in READBACK commit");
       write_reg(ADDR_STAGE_POLICY, 32'h1234_5678, "reset in READBACK scribble");
       reset_during_command(ADDR_READBACK, 13, stop, $sformatf("reset in READBACK cycle %0d", stop));
       read_all($sformatf("after reset in READBACK cycle %0d", stop));
@@ -1105,8 +1057,7 @@ module tb_apb;
       apb_check(1'b1, ADDR_READBACK, 32'h0000_000D, 4'h1, "readback after reset");
       read_reg(ADDR_STAGE_POLICY, "readback after reset");
     end
-    check_table_ports("reset_mid_command");
-    $display("test reset_mid_command: done");
+    end_test("reset_mid_command");
   endtask
 
   task automatic test_random();
@@ -1115,8 +1066,7 @@ module tb_apb;
     int          choice;
     int          slot;
     bit          back_to_back;
-    $display("test random: start");
-    apply_reset(2);
+    begin_test("random");
     candidate = round_trip_program(50);
 
     for (int i = 0; i < 4000; i++) begin
@@ -1173,8 +1123,7 @@ module tb_apb;
     end
     read_all("random final");
     check_outputs("random final");
-    check_table_ports("random");
-    $display("test random: done");
+    end_test("random");
   endtask
 
   // Transfers with no idle cycle between them, so that every setup phase falls
@@ -1187,8 +1136,7 @@ module tb_apb;
     logic [31:0] value;
     int          idle_before;
     int          slot;
-    $display("test back_to_back: start");
-    apply_reset(2);
+    begin_test("back_to_back");
     all = '{err: 8'hFF, err_pkt: 1'b1, trunc: 1'b1, drop: 1'b1, pkt_out: 1'b1};
     candidate = round_trip_program(60);
     scribble = round_trip_program(61);
@@ -1196,28 +1144,21 @@ module tb_apb;
     idle_before = idle_cycles;
 
     // Read after write of the same register
-    write_reg(ADDR_CTRL, 32'h1, "back_to_back CTRL");
-    read_reg(ADDR_CTRL, "back_to_back CTRL");
-    write_reg(ADDR_CTRL, 32'h0, "back_to_back CTRL");
-    read_reg(ADDR_CTRL, "back_to_back CTRL");
-    write_reg(ADDR_MAX_LEN, 32'h0000_1234, "back_to_back MAX_LEN");
-    read_reg(ADDR_MAX_LEN, "back_to_back MAX_LEN");
-    apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_003F, 4'hF, "back_to_back MAX_LEN below the floor");
-    read_reg(ADDR_MAX_LEN, "back_to_back MAX_LEN after the refused write");
-    apb_check(1'b1, ADDR_MAX_LEN, 32'h0000_0040, 4'h1, "back_to_back MAX_LEN low byte");
-    read_reg(ADDR_MAX_LEN, "back_to_back MAX_LEN low byte");
-    write_reg(ADDR_STAGE_POLICY, 32'h1234_5678, "back_to_back STAGE_POLICY");
-    read_reg(ADDR_STAGE_POLICY, "back_to_back STAGE_POLICY");
+    write_read(ADDR_CTRL, 32'h1, 4'hF, "back_to_back CTRL");
+    write_read(ADDR_CTRL, 32'h0, 4'hF, "back_to_back CTRL");
+    write_read(ADDR_MAX_LEN, 32'h0000_1234, 4'hF, "back_to_back MAX_LEN");
+    write_read(ADDR_MAX_LEN, 32'h0000_003F, 4'hF, "back_to_back MAX_LEN below the floor");
+    write_read(ADDR_MAX_LEN, 32'h0000_0040, 4'h1, "back_to_back MAX_LEN low byte");
+    write_read(ADDR_STAGE_POLICY, 32'h1234_5678, 4'hF, "back_to_back STAGE_POLICY");
 
     // Staged slot writes, each read back at once
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      write_reg(ADDR_STAGE_SLOT + 12'(4 * s), scribble.slot[s] ^ 32'(s), "back_to_back slot");
-      read_reg(ADDR_STAGE_SLOT + 12'(4 * s), "back_to_back slot");
+      write_read(ADDR_STAGE_SLOT + 12'(4 * s), scribble.slot[s] ^ 32'(s), 4'hF,
+                 "back_to_back slot");
     end
     for (int strobe = 0; strobe < 16; strobe++) begin
-      apb_check(1'b1, ADDR_STAGE_SLOT + 12'(4 * strobe), $urandom, 4'(strobe),
-                "back_to_back slot strobe");
-      read_reg(ADDR_STAGE_SLOT + 12'(4 * strobe), "back_to_back slot strobe");
+      write_read(ADDR_STAGE_SLOT + 12'(4 * strobe), $urandom, 4'(strobe),
+                 "back_to_back slot strobe");
     end
 
     // Events with the write before the read, and in the read's own setup cycle
@@ -1245,8 +1186,7 @@ module tb_apb;
     check_outputs("back_to_back swap");
 
     // Commit, valid bits read at once, readback and every slot read at once
-    stage(candidate, "back_to_back stage");
-    apb_check(1'b1, ADDR_COMMIT, 32'h0000_0003, 4'h1, "back_to_back COMMIT");
+    stage_commit(candidate, 3, "back_to_back COMMIT");
     read_reg(ADDR_PROG_VALID, "back_to_back PROG_VALID");
     stage(scribble, "back_to_back scribble");
     apb_check(1'b1, ADDR_READBACK, 32'h0000_0003, 4'h1, "back_to_back READBACK");
@@ -1255,8 +1195,7 @@ module tb_apb;
 
     // Errors do not stay on the next transfer
     scribble.slot[2] = make_slot(116, 6, 2, 1'b0, 1'b0);
-    stage(scribble, "back_to_back illegal");
-    apb_check(1'b1, ADDR_COMMIT, 32'h0000_0004, 4'h1, "back_to_back illegal COMMIT");
+    stage_commit(scribble, 4, "back_to_back illegal COMMIT");
     read_reg(ADDR_ID, "back_to_back ID after an error");
     apb_check(1'b1, ADDR_READBACK, 32'h0000_0005, 4'h1, "back_to_back READBACK of an empty entry");
     write_reg(ADDR_CTRL, 32'h1, "back_to_back CTRL after an error");
@@ -1288,8 +1227,7 @@ module tb_apb;
     check(idle_cycles == idle_before,
           $sformatf("back_to_back: %0d idle bus cycles", idle_cycles - idle_before));
     check_outputs("back_to_back final");
-    check_table_ports("back_to_back");
-    $display("test back_to_back: done");
+    end_test("back_to_back");
   endtask
 
   // Watchdog
