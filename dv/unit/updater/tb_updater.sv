@@ -320,6 +320,17 @@ module tb_updater;
     end
   endtask
 
+  // Name both fields of IPv4 in slot 1 and of UDP in slot 2, with slot 1 as pseudo-header
+  function automatic void name_ipv4_udp(updater_case c);
+    c.ip4_slot[IP4A] = 1;
+    c.ip4_csum[IP4A] = 1'b1;
+    c.ip4_len[IP4A] = 1'b1;
+    c.udp_slot = 2;
+    c.udp_csum = 1'b1;
+    c.udp_len = 1'b1;
+    c.ph_slot = 1;
+  endfunction
+
   // Build Ethernet, IPv4 and UDP with the IPv4 header as pseudo-header
   function automatic updater_case ipv4_udp(string name);
     updater_case c = new(name);
@@ -328,14 +339,8 @@ module tb_updater;
     c.set_slot(2, 32, 8);
     c.set_word(c.phv, 96 + 2, 16'd100);
     c.set_word(c.phv, 32 + 4, 16'd80);
-    c.ip4_slot[IP4A] = 1;
-    c.ip4_csum[IP4A] = 1'b1;
-    c.ip4_len[IP4A] = 1'b1;
+    name_ipv4_udp(c);
     c.ip4_slot[IP4B] = 9;
-    c.udp_slot = 2;
-    c.udp_csum = 1'b1;
-    c.udp_len = 1'b1;
-    c.ph_slot = 1;
     if (c.l4_csum == 16'h0000) c.l4_csum = 16'h1234;
     return c;
   endfunction
@@ -353,30 +358,20 @@ module tb_updater;
   // Push outer Ethernet, IPv4, UDP and VXLAN ahead of an inner stack
   function automatic updater_case encapsulated(string name);
     updater_case c = new(name);
-    c.set_slot(0, 0, 14, 20);
-    c.set_slot(1, 96, 20, 21);
-    c.set_slot(2, 32, 8, 22);
-    c.set_slot(3, 40, 8, 23);
+    c.push_slot(0, 0, 14, 20);
+    c.push_slot(1, 96, 20, 21);
+    c.push_slot(2, 32, 8, 22);
+    c.push_slot(3, 40, 8, 23);
     c.set_slot(4, 48, 14);
     c.set_slot(5, 140, 20);
     c.set_slot(6, 64, 8);
-    for (int s = 0; s < 4; s++) begin
-      c.bitmap[c.index[s]] = 1'b0;
-      c.push[s] = 1'b1;
-    end
     c.set_word(c.phv, 96 + 2, 16'd0);
     c.set_word(c.phv, 32 + 4, 16'd0);
     c.set_word(c.phv, 140 + 2, 16'd1000);
-    c.ip4_slot[IP4A] = 1;
-    c.ip4_csum[IP4A] = 1'b1;
-    c.ip4_len[IP4A] = 1'b1;
+    name_ipv4_udp(c);
     c.ip4_slot[IP4B] = 5;
     c.ip4_csum[IP4B] = 1'b1;
     c.ip4_len[IP4B] = 1'b1;
-    c.udp_slot = 2;
-    c.udp_csum = 1'b1;
-    c.udp_len = 1'b1;
-    c.ph_slot = 1;
     if (c.l4_csum == 16'h0000) c.l4_csum = 16'h0101;
     return c;
   endfunction
@@ -386,6 +381,13 @@ module tb_updater;
     c.predict();
     pending.push_back(c);
   endfunction
+
+  // Received checksum and the step from m to m'
+  typedef struct {
+    string     name;
+    bit [15:0] received;
+    int        delta;
+  } checksum_aim_t;
 
   // Choose C and m so that the new checksum comes out as a given value before the zero rules
   function automatic void aim_checksum(updater_case c, bit [15:0] received, int delta);
@@ -397,14 +399,18 @@ module tb_updater;
   task automatic queue_directed();
     updater_case c;
     bit [15:0] inverse_sum;
+    checksum_aim_t aims[5] = '{
+      '{"C 0x0001 and m' = m + 1", 16'h0001, 1},
+      '{"C 0xffff and m' = m - 1", 16'hFFFF, -1},
+      '{"C 0xffff and m' = m", 16'hFFFF, 0},
+      '{"C 0xfffe and m' = m + 1", 16'hFFFE, 1},
+      '{"C 0x0001 and m' = m - 1", 16'h0001, -1}};
 
     c = ipv4_udp("ipv4 udp no growth");
     add(c);
 
     c = ipv4_udp("push before ipv4");
-    c.set_slot(1, 20, 4, 11);
-    c.bitmap[11] = 1'b0;
-    c.push[1] = 1'b1;
+    c.push_slot(1, 20, 4, 11);
     c.set_slot(3, 96, 20, 1);
     c.push[2] = 1'b1;
     c.pop[2]  = 1'b1;
@@ -415,14 +421,11 @@ module tb_updater;
     add(c);
 
     c = ipv4_udp("shim pushed after udp");
-    c.set_slot(5, 200, 8, 30);
-    c.bitmap[30] = 1'b0;
-    c.push[5] = 1'b1;
+    c.push_slot(5, 200, 8, 30);
     add(c);
 
     c = ipv4_udp("header popped after udp");
-    c.set_slot(4, 200, 12, 29);
-    c.pop[4] = 1'b1;
+    c.pop_slot(4, 200, 12, 29);
     add(c);
 
     c = ipv6_udp("ipv6 pseudo-header");
@@ -456,43 +459,24 @@ module tb_updater;
     c.l4_csum   = fold(64'(inverse_sum) + 64'(c.covered_sum));
     add(c);
 
-    c = ipv4_udp("C 0x0001 and m' = m + 1");
-    aim_checksum(c, 16'h0001, 1);
-    add(c);
-
-    c = ipv4_udp("C 0xffff and m' = m - 1");
-    aim_checksum(c, 16'hFFFF, -1);
-    add(c);
-
-    c = ipv4_udp("C 0xffff and m' = m");
-    aim_checksum(c, 16'hFFFF, 0);
-    add(c);
-
-    c = ipv4_udp("C 0xfffe and m' = m + 1");
-    aim_checksum(c, 16'hFFFE, 1);
-    add(c);
-
-    c = ipv4_udp("C 0x0001 and m' = m - 1");
-    aim_checksum(c, 16'h0001, -1);
-    add(c);
+    foreach (aims[i]) begin
+      c = ipv4_udp(aims[i].name);
+      aim_checksum(c, aims[i].received, aims[i].delta);
+      add(c);
+    end
 
     c = ipv4_udp("length overflow");
-    c.set_slot(5, 200, 16, 30);
-    c.bitmap[30] = 1'b0;
-    c.push[5] = 1'b1;
+    c.push_slot(5, 200, 16, 30);
     c.set_word(c.phv, 96 + 2, 16'hFFF8);
     add(c);
 
     c = ipv4_udp("length underflow");
-    c.set_slot(4, 200, 24, 29);
-    c.pop[4] = 1'b1;
+    c.pop_slot(4, 200, 24, 29);
     c.set_word(c.phv, 32 + 4, 16'd12);
     add(c);
 
     c = ipv4_udp("exact 0xffff without wrap");
-    c.set_slot(5, 200, 8, 30);
-    c.bitmap[30] = 1'b0;
-    c.push[5] = 1'b1;
+    c.push_slot(5, 200, 8, 30);
     c.set_word(c.phv, 96 + 2, 16'hFFF7);
     add(c);
 
@@ -501,9 +485,7 @@ module tb_updater;
 
     c = encapsulated("ipv4 above udp, length only");
     c.ip4_csum[IP4B] = 1'b0;
-    c.set_slot(7, 200, 8, 31);
-    c.bitmap[31] = 1'b0;
-    c.push[7] = 1'b1;
+    c.push_slot(7, 200, 8, 31);
     add(c);
 
     c = encapsulated("ipv4 above udp, checksum only");
@@ -511,9 +493,7 @@ module tb_updater;
     add(c);
 
     c = encapsulated("ipv4 above udp with pushed shim");
-    c.set_slot(7, 200, 8, 31);
-    c.bitmap[31] = 1'b0;
-    c.push[7] = 1'b1;
+    c.push_slot(7, 200, 8, 31);
     add(c);
 
     c = ipv4_udp("ipv4 slot popped");
@@ -550,9 +530,7 @@ module tb_updater;
     c = ipv4_udp("length bits only");
     c.udp_csum = 1'b0;
     c.ip4_csum[IP4A] = 1'b0;
-    c.set_slot(5, 200, 10, 30);
-    c.bitmap[30] = 1'b0;
-    c.push[5] = 1'b1;
+    c.push_slot(5, 200, 10, 30);
     add(c);
   endtask
 

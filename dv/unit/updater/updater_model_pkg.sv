@@ -99,6 +99,19 @@ package updater_model_pkg;
       bitmap[index[s]] = 1'b1;
     endfunction
 
+    // Place a header that the program pushes, so its index is clear in the bitmap
+    function void push_slot(int s, int slot_base, int slot_len, int slot_index);
+      set_slot(s, slot_base, slot_len, slot_index);
+      bitmap[slot_index] = 1'b0;
+      push[s] = 1'b1;
+    endfunction
+
+    // Place a header that the program pops
+    function void pop_slot(int s, int slot_base, int slot_len, int slot_index);
+      set_slot(s, slot_base, slot_len, slot_index);
+      pop[s] = 1'b1;
+    endfunction
+
     function bit [15:0] get_word(ref byte unsigned bytes[PHV_SIZE], input int b);
       return {bytes[b], bytes[b+1]};
     endfunction
@@ -260,6 +273,12 @@ package updater_model_pkg;
       pop[s]   = (draw >= 85);
     endfunction
 
+    // Put the pseudo-header in the UDP slot and make the slot long enough for it
+    function void ph_in_udp_slot(int ph_len);
+      ph_slot = udp_slot;
+      len[udp_slot] = ph_len + 2 * $urandom_range(0, 4);
+    endfunction
+
     // Draw programs until one fits in the PHV
     function void randomize_case();
       for (int attempt = 0; attempt < 100; attempt++) begin
@@ -313,10 +332,7 @@ package updater_model_pkg;
         case ($urandom_range(
             0, 9
         ))
-          0: begin
-            ph_slot = udp_slot;
-            len[udp_slot] = 40 + 2 * $urandom_range(0, 4);
-          end
+          0: ph_in_udp_slot(40);
           default: ph_slot = free_slots.pop_front();
         endcase
       end else begin
@@ -325,10 +341,7 @@ package updater_model_pkg;
         ))
           0, 1, 2, 3, 4, 5: ph_slot = ip4_slot[IP4A];
           6: ph_slot = ip4_slot[IP4B];
-          7: begin
-            ph_slot = udp_slot;
-            len[udp_slot] = 20 + 2 * $urandom_range(0, 4);
-          end
+          7: ph_in_udp_slot(20);
           default: ph_slot = free_slots.pop_front();
         endcase
       end
