@@ -224,6 +224,16 @@ module tb_framer;
     end
   endfunction
 
+  // Record one handshake for the throughput check
+  function automatic void note_handshake(inout int unsigned count, inout int unsigned first,
+                                         inout int unsigned last);
+    if (count == 0) begin
+      first = cycle;
+    end
+    last = cycle;
+    count++;
+  endfunction
+
   // Monitor both streams between clock edges
   logic                  stalled;
   logic [BEAT_W-1:0]     held_data;
@@ -245,19 +255,11 @@ module tb_framer;
       end
 
       if (beat_valid && beat_ready) begin
-        if (in_count == 0) begin
-          first_in = cycle;
-        end
-        last_in = cycle;
-        in_count++;
+        note_handshake(in_count, first_in, last_in);
       end
 
       if (m_tvalid && m_tready) begin
-        if (out_count == 0) begin
-          first_out = cycle;
-        end
-        last_out = cycle;
-        out_count++;
+        note_handshake(out_count, first_out, last_out);
         check_beat();
       end else begin
         check_quiet_event();
@@ -362,7 +364,8 @@ module tb_framer;
     repeat (8) next_cycle();
   endtask
 
-  task automatic begin_test(string name);
+  task automatic begin_test(string name, int unsigned ready = 100, int unsigned valid = 100,
+                            bit stall = 1'b0, bit scramble = 1'b0);
     test_name = name;
     test_start = mismatches;
     assert_start = tb_error_count();
@@ -372,10 +375,10 @@ module tb_framer;
     drops_checked = 0;
     truncs_checked = 0;
     words_checked = 0;
-    ready_percent = 100;
-    stall_on_last = 1'b0;
-    valid_percent = 100;
-    scramble_max_len = 1'b0;
+    ready_percent = ready;
+    stall_on_last = stall;
+    valid_percent = valid;
+    scramble_max_len = scramble;
     $display("[tb_framer] %s: running", name);
   endtask
 
@@ -462,10 +465,7 @@ module tb_framer;
 
   task automatic test_max_len(int unsigned limit);
     int unsigned lengths[$];
-    begin_test($sformatf("max_len_%0d", limit));
-    ready_percent = 60;
-    valid_percent = 70;
-    stall_on_last = 1'b1;
+    begin_test($sformatf("max_len_%0d", limit), .ready(60), .valid(70), .stall(1'b1));
     lengths = '{0, 1, limit - 1, limit, limit + 1, limit + 63, limit + 64, limit + 65, 2 * limit,
                 (limit / BEAT_BYTES) * BEAT_BYTES, (limit / BEAT_BYTES + 1) * BEAT_BYTES,
                 (limit / BEAT_BYTES + 1) * BEAT_BYTES + 1};
@@ -480,9 +480,7 @@ module tb_framer;
   endtask
 
   task automatic test_exact_and_one_over();
-    begin_test("exact_max_len_and_one_over");
-    ready_percent = 70;
-    valid_percent = 80;
+    begin_test("exact_max_len_and_one_over", .ready(70), .valid(80));
     for (int count = 0; count < 60; count++) begin
       int unsigned limit = $urandom_range(3000, MAX_LEN_MIN);
       send(limit, limit);
@@ -493,9 +491,7 @@ module tb_framer;
   endtask
 
   task automatic test_cut_mid_beat();
-    begin_test("cut_mid_beat");
-    ready_percent = 70;
-    valid_percent = 80;
+    begin_test("cut_mid_beat", .ready(70), .valid(80));
     for (int count = 0; count < 60; count++) begin
       int unsigned limit;
       do begin
@@ -508,9 +504,7 @@ module tb_framer;
   endtask
 
   task automatic test_cut_on_boundary();
-    begin_test("cut_on_beat_boundary");
-    ready_percent = 70;
-    valid_percent = 80;
+    begin_test("cut_on_beat_boundary", .ready(70), .valid(80));
     for (int count = 0; count < 60; count++) begin
       int unsigned limit = BEAT_BYTES * $urandom_range(48, 1);
       send(limit + $urandom_range(BEAT_BYTES, 1), limit);
@@ -523,8 +517,7 @@ module tb_framer;
   endtask
 
   task automatic test_empty_packets();
-    begin_test("empty_packets");
-    ready_percent = 30;
+    begin_test("empty_packets", .ready(30));
     for (int count = 0; count < 200; count++) begin
       int unsigned length = ($urandom_range(99) < 60) ? 0 : random_length(3);
       valid_percent = ($urandom_range(1) == 0) ? 100 : 50;
@@ -535,10 +528,7 @@ module tb_framer;
   endtask
 
   task automatic test_max_len_sampling();
-    begin_test("max_len_sampled_at_first_beat");
-    scramble_max_len = 1'b1;
-    ready_percent = 80;
-    valid_percent = 80;
+    begin_test("max_len_sampled_at_first_beat", .ready(80), .valid(80), .scramble(1'b1));
     for (int count = 0; count < 150; count++) begin
       send(random_length(12), random_max_len());
     end
@@ -547,9 +537,7 @@ module tb_framer;
   endtask
 
   task automatic test_tlast_stall();
-    begin_test("tlast_backpressure");
-    stall_on_last = 1'b1;
-    ready_percent = 75;
+    begin_test("tlast_backpressure", .ready(75), .stall(1'b1));
     for (int count = 0; count < 200; count++) begin
       send(random_length(6), random_max_len());
     end
@@ -571,8 +559,7 @@ module tb_framer;
   endtask
 
   task automatic test_reset_in_traffic();
-    begin_test("reset_in_traffic");
-    ready_percent = 0;
+    begin_test("reset_in_traffic", .ready(0));
     fork
       send(40 * BEAT_BYTES, MAX_LEN_RESET);
     join_none
@@ -633,6 +620,24 @@ module tb_framer;
     end
   endtask
 
+  // Read one entry on the packet port and compare it with the model
+  task automatic table_read(int unsigned addr, string what, prog_t expected);
+    rd_en = 1'b1;
+    rd_addr = TABLE_ADDR_W'(addr);
+    next_cycle();
+    rd_en = 1'b0;
+    table_check(what, prog, expected);
+  endtask
+
+  // Read one entry on the readback port and compare it with the model
+  task automatic table_readback(int unsigned addr, string what, prog_t expected);
+    rb_en = 1'b1;
+    rb_addr = TABLE_ADDR_W'(addr);
+    next_cycle();
+    rb_en = 1'b0;
+    table_check(what, rb_prog, expected);
+  endtask
+
   prog_t table_model[TABLE_DEPTH];
 
   task automatic test_table_write_read();
@@ -646,17 +651,9 @@ module tb_framer;
 
     // Read each entry on both ports
     for (int addr = 0; addr < TABLE_DEPTH; addr++) begin
-      rd_en = 1'b1;
-      rd_addr = TABLE_ADDR_W'(addr);
-      next_cycle();
-      rd_en = 1'b0;
-      table_check($sformatf("packet read of %0d", addr), prog, table_model[addr]);
-      rb_en = 1'b1;
-      rb_addr = TABLE_ADDR_W'(TABLE_DEPTH - 1 - addr);
-      next_cycle();
-      rb_en = 1'b0;
-      table_check($sformatf("readback of %0d", TABLE_DEPTH - 1 - addr), rb_prog,
-                  table_model[TABLE_DEPTH-1-addr]);
+      table_read(addr, $sformatf("packet read of %0d", addr), table_model[addr]);
+      table_readback(TABLE_DEPTH - 1 - addr, $sformatf("readback of %0d", TABLE_DEPTH - 1 - addr),
+                     table_model[TABLE_DEPTH-1-addr]);
     end
 
     // Read an entry in the cycle after its write
@@ -664,11 +661,7 @@ module tb_framer;
       int unsigned addr = $urandom_range(TABLE_DEPTH - 1);
       table_model[addr] = random_prog();
       table_write(addr, table_model[addr]);
-      rd_en = 1'b1;
-      rd_addr = TABLE_ADDR_W'(addr);
-      next_cycle();
-      rd_en = 1'b0;
-      table_check("packet read right after a write", prog, table_model[addr]);
+      table_read(addr, "packet read right after a write", table_model[addr]);
     end
 
     // Write one bank while reading the other
@@ -685,11 +678,7 @@ module tb_framer;
       rd_en = 1'b0;
       wr_en = 1'b0;
       table_check("packet read beside a write", prog, table_model[read_addr]);
-      rb_en = 1'b1;
-      rb_addr = TABLE_ADDR_W'(write_addr);
-      next_cycle();
-      rb_en = 1'b0;
-      table_check("readback of the written entry", rb_prog, table_model[write_addr]);
+      table_readback(write_addr, "readback of the written entry", table_model[write_addr]);
     end
     end_test();
   endtask
@@ -705,22 +694,14 @@ module tb_framer;
       held = table_model[packet_addr];
 
       // Read for a packet, then stall
-      rd_en = 1'b1;
-      rd_addr = TABLE_ADDR_W'(packet_addr);
-      next_cycle();
-      rd_en = 1'b0;
-      table_check("packet read", prog, held);
+      table_read(packet_addr, "packet read", held);
       repeat ($urandom_range(4, 0)) begin
         next_cycle();
         table_check("captured program while stalled", prog, held);
       end
 
       // Read back another entry during the stall
-      rb_en = 1'b1;
-      rb_addr = TABLE_ADDR_W'(other_addr);
-      next_cycle();
-      rb_en = 1'b0;
-      table_check("readback during a stall", rb_prog, table_model[other_addr]);
+      table_readback(other_addr, "readback during a stall", table_model[other_addr]);
       table_check("captured program in the readback cycle", prog, held);
 
       // Overwrite the packet's entry, which must not reach the held copy
