@@ -328,6 +328,25 @@ module tb_xbar;
     end
   endtask
 
+  // Run until every queued packet has left and fail any bubble between the beats
+  task automatic drain_back_to_back(int unsigned total_beats, bit check_head);
+    int unsigned start = 0;
+    int unsigned taken_beats = 0;
+    while (pending.size() > 0 || inflight.size() > 0 || head_valid) begin
+      run_cycle();
+      if (beat_valid) begin
+        if (start == 0) start = cycle_count;
+        taken_beats++;
+      end else if (start != 0 && taken_beats < total_beats) begin
+        report_error($sformatf("bubble after %0d beats", taken_beats));
+      end
+      if (check_head && head_valid && !head_take) report_error("head waited with ready high");
+      if (cycle_count > 100000) break;
+    end
+    if (taken_beats != total_beats)
+      report_error($sformatf("%0d beats, expected %0d", taken_beats, total_beats));
+  endtask
+
   // Count a phase as one check on handshake timing
   function automatic void close_phase(string name);
     if (phase_errors == 0) begin
@@ -433,7 +452,6 @@ module tb_xbar;
     int unsigned seed;
     int unsigned start;
     int unsigned first_valid;
-    int unsigned taken_beats;
     int unsigned total_beats;
     xbar_packet  packet;
 
@@ -524,22 +542,7 @@ module tb_xbar;
     $display("back-to-back: one-beat packets, one beat per cycle");
     set_traffic(0, 0, 1'b1);
     for (int unsigned n = 0; n < 64; n++) pending.push_back(packet_with_length($urandom_range(64)));
-    start = 0;
-    taken_beats = 0;
-    total_beats = 64;
-    while (pending.size() > 0 || inflight.size() > 0 || head_valid) begin
-      run_cycle();
-      if (beat_valid) begin
-        if (start == 0) start = cycle_count;
-        taken_beats++;
-      end else if (start != 0 && taken_beats < total_beats) begin
-        report_error($sformatf("bubble after %0d beats", taken_beats));
-      end
-      if (head_valid && !head_take) report_error("head waited with ready high");
-      if (cycle_count > 100000) break;
-    end
-    if (taken_beats != total_beats)
-      report_error($sformatf("%0d beats, expected %0d", taken_beats, total_beats));
+    drain_back_to_back(64, 1'b1);
     close_phase("back-to-back");
 
     // Long packets back to back with ready held high
@@ -551,20 +554,7 @@ module tb_xbar;
       total_beats += packet.beats;
       pending.push_back(packet);
     end
-    start = 0;
-    taken_beats = 0;
-    while (pending.size() > 0 || inflight.size() > 0 || head_valid) begin
-      run_cycle();
-      if (beat_valid) begin
-        if (start == 0) start = cycle_count;
-        taken_beats++;
-      end else if (start != 0 && taken_beats < total_beats) begin
-        report_error($sformatf("bubble after %0d beats", taken_beats));
-      end
-      if (cycle_count > 100000) break;
-    end
-    if (taken_beats != total_beats)
-      report_error($sformatf("%0d beats, expected %0d", taken_beats, total_beats));
+    drain_back_to_back(total_beats, 1'b0);
     close_phase("streaming");
 
     // Random programs, gaps and stalls
