@@ -246,6 +246,16 @@ module tb_decoder;
     return emit_program;
   endfunction
 
+  // Push or pop all 32 slots at 64 bytes, with IP4A on slot 0
+  function automatic void add_growth_case(string name, bit push, int ip4b_slot, int udp_slot);
+    gdp_program emit_program = new();
+    for (int s = 0; s < 32; s++) set_slot(emit_program, s, s, push, !push, s, 64);
+    emit_program.policy.ip4a_slot = 5'd0;
+    emit_program.policy.ip4b_slot = 5'(ip4b_slot);
+    emit_program.policy.udp_slot  = 5'(udp_slot);
+    add_case(name, emit_program, {32{!push}}, 1'b1);
+  endfunction
+
   // Queue the directed cases
   task automatic add_directed();
     gdp_program emit_program;
@@ -314,18 +324,8 @@ module tb_decoder;
     end
 
     // Largest growth each way
-    emit_program = new();
-    for (int s = 0; s < 32; s++) set_slot(emit_program, s, s, 1'b1, 1'b0, s, 64);
-    emit_program.policy.ip4a_slot = 5'd0;
-    emit_program.policy.ip4b_slot = 5'd30;
-    emit_program.policy.udp_slot  = 5'd31;
-    add_case("growth_max", emit_program, '0, 1'b1);
-    emit_program = new();
-    for (int s = 0; s < 32; s++) set_slot(emit_program, s, s, 1'b0, 1'b1, s, 64);
-    emit_program.policy.ip4a_slot = 5'd0;
-    emit_program.policy.ip4b_slot = 5'd1;
-    emit_program.policy.udp_slot  = 5'd16;
-    add_case("growth_min", emit_program, '1, 1'b1);
+    add_growth_case("growth_max", 1'b1, 30, 31);
+    add_growth_case("growth_min", 1'b0, 1, 16);
 
     // Base below offset, so delta wraps
     emit_program = plain_program('{64, 50, 40, 30});
