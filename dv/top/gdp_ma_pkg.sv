@@ -94,6 +94,12 @@ package gdp_ma_pkg;
       l4_hdr = -1;
       offset = 0;
     endfunction
+
+    // Mark an instance as found at a byte position of the packet
+    function void take(int unsigned hdr, int at);
+      valid[hdr] = 1'b1;
+      start[hdr] = at;
+    endfunction
   endclass
 
   class gdp_ma_model;
@@ -156,6 +162,27 @@ package gdp_ma_pkg;
       add_slot(prog, slot, HDR_IN_TCP);
     endfunction
 
+    // Start a program with the outer stack and the inner stack behind it
+    local function void add_stacks(gdp_program prog, bit [NUM_HDRS-1:0] push,
+                                   bit [NUM_HDRS-1:0] pop);
+      int slot = 0;
+      add_outer(prog, slot, push, pop);
+      add_inner(prog, slot);
+    endfunction
+
+    // Start a program with Ethernet, IPv4 and UDP, and name both fields of IPv4 and UDP
+    local function void add_ipv4_udp(gdp_program prog, bit [NUM_HDRS-1:0] push,
+                                     bit [NUM_HDRS-1:0] pop);
+      int slot = 0;
+      add_outer(prog, slot, push, pop, 1'b0, 1'b1, 1'b0, 1'b0);
+      name_ip4a(prog, 1'b1, 1'b1, HDR_IPV4);
+      name_udp(prog, 1'b1, 1'b1, HDR_UDP, HDR_IPV4, 1'b0, 1'b0);
+    endfunction
+
+    local function bit [NUM_HDRS-1:0] only(int unsigned hdr);
+      return NUM_HDRS'(1) << hdr;
+    endfunction
+
     local function void name_ip4a(gdp_program prog, bit csum, bit len, int unsigned hdr);
       prog.policy.ip4a_slot = 5'(slot_of(prog, hdr));
       prog.policy.ip4a_csum = csum;
@@ -174,60 +201,26 @@ package gdp_ma_pkg;
 
     local function void build_programs();
       bit [NUM_HDRS-1:0] none = '0;
-      bit [NUM_HDRS-1:0] flags;
       int slot;
 
       // Plain forwarding and TTL decrement
-      slot = 0;
-      add_outer(progs[PROG_FWD], slot, none, none);
-      add_inner(progs[PROG_FWD], slot);
-
-      slot = 0;
-      add_outer(progs[PROG_TTL_DEC], slot, none, none);
-      add_inner(progs[PROG_TTL_DEC], slot);
+      add_stacks(progs[PROG_FWD], none, none);
+      add_stacks(progs[PROG_TTL_DEC], none, none);
       name_ip4a(progs[PROG_TTL_DEC], 1'b1, 1'b0, HDR_IPV4);
 
       // IPv4 address rewrite
-      slot = 0;
-      add_outer(progs[PROG_IP_REWRITE], slot, none, none, 1'b0, 1'b1, 1'b0, 1'b0);
-      name_ip4a(progs[PROG_IP_REWRITE], 1'b1, 1'b1, HDR_IPV4);
-      name_udp(progs[PROG_IP_REWRITE], 1'b1, 1'b1, HDR_UDP, HDR_IPV4, 1'b0, 1'b0);
+      add_ipv4_udp(progs[PROG_IP_REWRITE], none, none);
 
       // VLAN push and pop, with the IPv4 length named to show tags do not count
-      flags = none;
-      flags[HDR_VLAN1] = 1'b1;
-      slot = 0;
-      add_outer(progs[PROG_VLAN_PUSH], slot, flags, none);
-      add_inner(progs[PROG_VLAN_PUSH], slot);
+      add_stacks(progs[PROG_VLAN_PUSH], only(HDR_VLAN1), none);
       name_ip4a(progs[PROG_VLAN_PUSH], 1'b0, 1'b1, HDR_IPV4);
-
-      flags = none;
-      flags[HDR_VLAN0] = 1'b1;
-      slot = 0;
-      add_outer(progs[PROG_VLAN_POP], slot, none, flags);
-      add_inner(progs[PROG_VLAN_POP], slot);
+      add_stacks(progs[PROG_VLAN_POP], none, only(HDR_VLAN0));
       name_ip4a(progs[PROG_VLAN_POP], 1'b0, 1'b1, HDR_IPV4);
 
       // Shim push and pop after UDP
-      flags = none;
-      flags[HDR_SHIM] = 1'b1;
-      slot = 0;
-      add_outer(progs[PROG_SHIM_PUSH], slot, flags, none, 1'b0, 1'b1, 1'b0, 1'b0);
-      name_ip4a(progs[PROG_SHIM_PUSH], 1'b1, 1'b1, HDR_IPV4);
-      name_udp(progs[PROG_SHIM_PUSH], 1'b1, 1'b1, HDR_UDP, HDR_IPV4, 1'b0, 1'b0);
-
-      flags[HDR_VLAN1] = 1'b1;
-      slot = 0;
-      add_outer(progs[PROG_VLAN_PUSH_SHIM], slot, flags, none, 1'b0, 1'b1, 1'b0, 1'b0);
-      name_ip4a(progs[PROG_VLAN_PUSH_SHIM], 1'b1, 1'b1, HDR_IPV4);
-      name_udp(progs[PROG_VLAN_PUSH_SHIM], 1'b1, 1'b1, HDR_UDP, HDR_IPV4, 1'b0, 1'b0);
-
-      flags = none;
-      flags[HDR_SHIM] = 1'b1;
-      slot = 0;
-      add_outer(progs[PROG_SHIM_POP], slot, none, flags, 1'b0, 1'b1, 1'b0, 1'b0);
-      name_ip4a(progs[PROG_SHIM_POP], 1'b1, 1'b1, HDR_IPV4);
-      name_udp(progs[PROG_SHIM_POP], 1'b1, 1'b1, HDR_UDP, HDR_IPV4, 1'b0, 1'b0);
+      add_ipv4_udp(progs[PROG_SHIM_PUSH], only(HDR_SHIM), none);
+      add_ipv4_udp(progs[PROG_VLAN_PUSH_SHIM], only(HDR_SHIM) | only(HDR_VLAN1), none);
+      add_ipv4_udp(progs[PROG_SHIM_POP], none, only(HDR_SHIM));
 
       // VXLAN encapsulation, the model writes both outer lengths
       foreach (progs[p]) begin
@@ -248,9 +241,8 @@ package gdp_ma_pkg;
       progs[PROG_VXLAN_ENCAP_ROUTED].policy.ip4b_csum = 1'b1;
 
       // VXLAN decapsulation pops the whole outer stack
-      flags = '1;
       slot = 0;
-      add_outer(progs[PROG_VXLAN_DECAP], slot, none, flags, 1'b1, 1'b1, 1'b0, 1'b1);
+      add_outer(progs[PROG_VXLAN_DECAP], slot, none, '1, 1'b1, 1'b1, 1'b0, 1'b1);
       add_inner(progs[PROG_VXLAN_DECAP], slot);
       progs[PROG_VXLAN_DECAP].slots[slot_of(progs[PROG_VXLAN_DECAP], HDR_VXLAN)].pop = 1'b1;
 
@@ -303,8 +295,7 @@ package gdp_ma_pkg;
       bit [15:0] fragment;
 
       if (length < HDR_LEN[HDR_ETH]) return result;
-      result.valid[HDR_ETH] = 1'b1;
-      result.start[HDR_ETH] = 0;
+      result.take(HDR_ETH, 0);
       ethertype = get16(pkt, 12);
       pos = 14;
 
@@ -312,8 +303,7 @@ package gdp_ma_pkg;
       while ((ethertype == ETHERTYPE_VLAN || ethertype == ETHERTYPE_QINQ) &&
              result.vlan_count < 2 && pos + 4 <= length) begin
         int unsigned hdr = (result.vlan_count == 0) ? HDR_VLAN0 : HDR_VLAN1;
-        result.valid[hdr] = 1'b1;
-        result.start[hdr] = pos;
+        result.take(hdr, pos);
         ethertype = get16(pkt, pos + 2);
         pos += 4;
         result.vlan_count++;
@@ -323,57 +313,57 @@ package gdp_ma_pkg;
       if (ethertype == ETHERTYPE_IPV4 && pos + 20 <= length && pkt[pos][7:4] == 4) begin
         ihl = int'(pkt[pos][3:0]);
         if (ihl >= 5 && ihl <= 8 && pos + 4 * ihl <= length) begin
-          result.valid[HDR_IPV4] = 1'b1;
-          result.start[HDR_IPV4] = pos;
+          result.take(HDR_IPV4, pos);
           result.option_bytes = 4 * ihl - 20;
           if (result.option_bytes == 4 || result.option_bytes == 12) begin
-            result.valid[HDR_IP4_OPT_A] = 1'b1;
-            result.start[HDR_IP4_OPT_A] = pos + 20;
+            result.take(HDR_IP4_OPT_A, pos + 20);
           end
           if (result.option_bytes >= 8) begin
-            result.valid[HDR_IP4_OPT_B] = 1'b1;
-            result.start[HDR_IP4_OPT_B] = pos + 20 + (result.option_bytes == 12 ? 4 : 0);
+            result.take(HDR_IP4_OPT_B, pos + 20 + (result.option_bytes == 12 ? 4 : 0));
           end
           proto = pkt[pos+9];
           fragment = get16(pkt, pos + 6);
           have_l4 = (fragment & 16'h3FFF) == 0;
           pos += 4 * ihl;
         end
-      end else if (ethertype == ETHERTYPE_IPV6 && pos + 40 <= length && pkt[pos][7:4] == 6) begin
-        result.valid[HDR_IPV6] = 1'b1;
-        result.start[HDR_IPV6] = pos;
-        proto = pkt[pos+6];
-        have_l4 = 1'b1;
-        pos += 40;
+      end else begin
+        have_l4 = take_ipv6(pkt, result, HDR_IPV6, ethertype, pos, proto);
       end
 
       // Outer L4, then VXLAN or the shim behind UDP
       if (have_l4 && proto == PROTO_UDP && pos + 8 <= length) begin
         bit [15:0] dport = get16(pkt, pos + 2);
-        result.valid[HDR_UDP] = 1'b1;
-        result.start[HDR_UDP] = pos;
+        result.take(HDR_UDP, pos);
         result.l4_hdr = HDR_UDP;
         pos += 8;
         if (dport == PORT_VXLAN && pos + 8 <= length) begin
-          result.valid[HDR_VXLAN] = 1'b1;
-          result.start[HDR_VXLAN] = pos;
+          result.take(HDR_VXLAN, pos);
           pos += 8;
           parse_inner(pkt, result, pos);
         end else if (dport == PORT_SHIM && pos + 8 <= length) begin
-          result.valid[HDR_SHIM] = 1'b1;
-          result.start[HDR_SHIM] = pos;
+          result.take(HDR_SHIM, pos);
           pos += 8;
         end
       end else if (have_l4 && proto == PROTO_TCP && pos + 20 <= length) begin
         // TCP options stay in the payload
-        result.valid[HDR_TCP] = 1'b1;
-        result.start[HDR_TCP] = pos;
+        result.take(HDR_TCP, pos);
         result.l4_hdr = HDR_TCP;
         pos += 20;
       end
 
       result.offset = pos;
       return result;
+    endfunction
+
+    // Take an IPv6 header without extension headers, and tell whether there was one
+    local function bit take_ipv6(const ref byte unsigned pkt[$], input gdp_ma_parse result,
+                                 input int unsigned hdr, input bit [15:0] ethertype, ref int pos,
+                                 ref bit [7:0] proto);
+      if (ethertype != ETHERTYPE_IPV6 || pos + 40 > pkt.size() || pkt[pos][7:4] != 6) return 1'b0;
+      result.take(hdr, pos);
+      proto = pkt[pos+6];
+      pos += 40;
+      return 1'b1;
     endfunction
 
     // Inner Ethernet, IPv4 without options or IPv6, and UDP or TCP
@@ -385,32 +375,24 @@ package gdp_ma_pkg;
       bit have_l4 = 1'b0;
 
       if (pos + 14 > length) return;
-      result.valid[HDR_IN_ETH] = 1'b1;
-      result.start[HDR_IN_ETH] = pos;
+      result.take(HDR_IN_ETH, pos);
       ethertype = get16(pkt, pos + 12);
       pos += 14;
 
       if (ethertype == ETHERTYPE_IPV4 && pos + 20 <= length && pkt[pos] == 8'h45) begin
-        result.valid[HDR_IN_IPV4] = 1'b1;
-        result.start[HDR_IN_IPV4] = pos;
+        result.take(HDR_IN_IPV4, pos);
         proto = pkt[pos+9];
         have_l4 = (get16(pkt, pos + 6) & 16'h3FFF) == 0;
         pos += 20;
-      end else if (ethertype == ETHERTYPE_IPV6 && pos + 40 <= length && pkt[pos][7:4] == 6) begin
-        result.valid[HDR_IN_IPV6] = 1'b1;
-        result.start[HDR_IN_IPV6] = pos;
-        proto = pkt[pos+6];
-        have_l4 = 1'b1;
-        pos += 40;
+      end else begin
+        have_l4 = take_ipv6(pkt, result, HDR_IN_IPV6, ethertype, pos, proto);
       end
 
       if (have_l4 && proto == PROTO_UDP && pos + 8 <= length) begin
-        result.valid[HDR_IN_UDP] = 1'b1;
-        result.start[HDR_IN_UDP] = pos;
+        result.take(HDR_IN_UDP, pos);
         pos += 8;
       end else if (have_l4 && proto == PROTO_TCP && pos + 20 <= length) begin
-        result.valid[HDR_IN_TCP] = 1'b1;
-        result.start[HDR_IN_TCP] = pos;
+        result.take(HDR_IN_TCP, pos);
         pos += 20;
       end
     endfunction

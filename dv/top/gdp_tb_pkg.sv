@@ -1095,6 +1095,13 @@ package gdp_tb_pkg;
       transfer(1'b0, addr, 32'd0, 4'h0, data, error);
     endtask
 
+    // Write a register and read it straight back
+    task write_read(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe = 4'hF);
+      bit [31:0] value;
+      write(addr, data, strobe);
+      read(addr, value);
+    endtask
+
     task write_error(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe, output bit error);
       bit [31:0] rdata;
       transfer(1'b1, addr, data, strobe, rdata, error);
@@ -1843,6 +1850,23 @@ package gdp_tb_pkg;
       apb.write(REG_CTRL, 32'h1);
     endtask
 
+    // Bring up both banks with random legal programs in the first count numbers
+    task bring_up_random(output gdp_program progs[16], input int count = 16);
+      for (int p = 0; p < count; p++) progs[p] = random_program_checked();
+      bring_up(progs, 1);
+    endtask
+
+    // Bring up the IPv4, IPv6 and IPv6 tunnel stack programs as 1, 2 and 3 and keep the outputs
+    task bring_up_stacks(gdp_program progs[16]);
+      progs[1] = stack_program(0);
+      progs[2] = stack_program(1);
+      progs[3] = stack_program(1);
+      progs[3].policy.tunnel = 1'b1;
+      board.keep_outputs = 1'b1;
+      bring_up(progs, 1);
+      set_rates(0, 0, 100);
+    endtask
+
     // Keep a few packets queued while a producer runs
     task throttle(int unsigned depth = 8);
       while (phv.queue.size() >= depth || packets.queue.size() >= depth) step(1);
@@ -1897,8 +1921,7 @@ package gdp_tb_pkg;
       gdp_program progs[16];
       int         count = 1500;
       int         payload_max = 9300;
-      for (int p = 0; p < 15; p++) progs[p] = random_program_checked();
-      bring_up(progs, 1);
+      bring_up_random(progs, 15);
       if (chance(50)) apb.write(REG_MAX_LEN, urange(64, 9600));
       set_rates(urange(0, 30), urange(0, 30), urange(50, 100));
       $display("random: seed %0d gap %0d%% stall %0d%% ready %0d%% MAX_LEN %0d", seed,
@@ -1985,8 +2008,7 @@ package gdp_tb_pkg;
 
     task test_reset_mid();
       gdp_program progs[16];
-      for (int p = 0; p < 16; p++) progs[p] = random_program_checked();
-      bring_up(progs, 1);
+      bring_up_random(progs);
       set_rates(10, 10, 70);
       for (int round = 0; round < 3; round++) begin
         tb_item      item;
@@ -2065,8 +2087,7 @@ package gdp_tb_pkg;
     task test_readback_stall();
       gdp_program progs[16];
       bit [31:0]  value;
-      for (int p = 0; p < 16; p++) progs[p] = random_program_checked();
-      bring_up(progs, 1);
+      bring_up_random(progs);
       set_rates(0, 0, 100);
       for (int round = 0; round < 4; round++) begin
         for (int i = 0; i < 12; i++) send(random_item(urange(0, 15), 700));
@@ -2087,9 +2108,7 @@ package gdp_tb_pkg;
 
     task test_enable_toggle();
       gdp_program progs[16];
-      bit [31:0]  value;
-      for (int p = 0; p < 16; p++) progs[p] = random_program_checked();
-      bring_up(progs, 1);
+      bring_up_random(progs);
       set_rates(5, 5, 80);
       for (int round = 0; round < 4; round++) begin
         int unsigned accepted;
@@ -2145,36 +2164,24 @@ package gdp_tb_pkg;
       apb.read(REG_READBACK, value);
 
       $display("regs: read-write fields and strobes");
-      apb.write(REG_CTRL, '1);
-      apb.read(REG_CTRL, value);
-      apb.write(REG_CTRL, 32'h0, 4'hE);
-      apb.read(REG_CTRL, value);
-      apb.write(REG_CTRL, 32'h0, 4'h1);
-      apb.read(REG_CTRL, value);
+      apb.write_read(REG_CTRL, '1);
+      apb.write_read(REG_CTRL, 32'h0, 4'hE);
+      apb.write_read(REG_CTRL, 32'h0, 4'h1);
       for (int s = 0; s < 32; s++) begin
-        apb.write(REG_STAGE_SLOT + 12'(4 * s), $urandom, 4'($urandom));
-        apb.read(REG_STAGE_SLOT + 12'(4 * s), value);
+        apb.write_read(REG_STAGE_SLOT + 12'(4 * s), $urandom, 4'($urandom));
       end
-      apb.write(REG_STAGE_POLICY, '1);
-      apb.read(REG_STAGE_POLICY, value);
-      apb.write(REG_STAGE_POLICY, 32'h0, 4'h5);
-      apb.read(REG_STAGE_POLICY, value);
+      apb.write_read(REG_STAGE_POLICY, '1);
+      apb.write_read(REG_STAGE_POLICY, 32'h0, 4'h5);
       apb.write(REG_STAGE_POLICY + 12'h3, 32'h0);
       apb.read(REG_STAGE_POLICY, value);
 
       $display("regs: MAX_LEN limits");
-      apb.write(REG_MAX_LEN, 32'd63);
-      apb.read(REG_MAX_LEN, value);
-      apb.write(REG_MAX_LEN, 32'd64);
-      apb.read(REG_MAX_LEN, value);
-      apb.write(REG_MAX_LEN, '1);
-      apb.read(REG_MAX_LEN, value);
-      apb.write(REG_MAX_LEN, 32'h0000_0010, 4'h2);
-      apb.read(REG_MAX_LEN, value);
-      apb.write(REG_MAX_LEN, 32'h0000_4000);
-      apb.read(REG_MAX_LEN, value);
-      apb.write(REG_MAX_LEN, 32'h0000_0020, 4'h1);
-      apb.read(REG_MAX_LEN, value);
+      apb.write_read(REG_MAX_LEN, 32'd63);
+      apb.write_read(REG_MAX_LEN, 32'd64);
+      apb.write_read(REG_MAX_LEN, '1);
+      apb.write_read(REG_MAX_LEN, 32'h0000_0010, 4'h2);
+      apb.write_read(REG_MAX_LEN, 32'h0000_4000);
+      apb.write_read(REG_MAX_LEN, 32'h0000_0020, 4'h1);
       apb.write(REG_MAX_LEN, MAX_LEN_RESET);
 
       $display("regs: commit rules");
@@ -2378,13 +2385,7 @@ package gdp_tb_pkg;
       tally(sum == 16'hB861, $sformatf("IPv4 header checksum example gives %04x", sum));
 
       progs[0] = binary_program();
-      progs[1] = stack_program(0);
-      progs[2] = stack_program(1);
-      progs[3] = stack_program(1);
-      progs[3].policy.tunnel = 1'b1;
-      board.keep_outputs = 1'b1;
-      bring_up(progs, 1);
-      set_rates(0, 0, 100);
+      bring_up_stacks(progs);
 
       $display("kat: header lengths");
       send(binary_item(0, 20, 200));
@@ -2491,25 +2492,10 @@ package gdp_tb_pkg;
       pkt.push_back(ipv6 ? 8'h86 : 8'h08);
       pkt.push_back(ipv6 ? 8'hDD : 8'h00);
       if (ipv6) begin
-        pkt.push_back(8'h60);
-        repeat (3) pkt.push_back(8'h00);
-        pkt.push_back(8'(udp_len >> 8));
-        pkt.push_back(8'(udp_len));
-        pkt.push_back(8'd17);
-        pkt.push_back(8'd64);
+        pkt = {pkt, 8'h60, 8'h00, 8'h00, 8'h00, 8'(udp_len >> 8), 8'(udp_len), 8'd17, 8'd64};
       end else begin
-        pkt.push_back(8'h45);
-        pkt.push_back(8'h00);
-        pkt.push_back(8'(total >> 8));
-        pkt.push_back(8'(total));
-        pkt.push_back(8'h12);
-        pkt.push_back(8'h34);
-        pkt.push_back(8'h40);
-        pkt.push_back(8'h00);
-        pkt.push_back(8'h40);
-        pkt.push_back(8'd17);
-        pkt.push_back(8'h00);
-        pkt.push_back(8'h00);
+        pkt = {pkt, 8'h45, 8'h00, 8'(total >> 8), 8'(total), 8'h12, 8'h34, 8'h40, 8'h00, 8'h40,
+               8'd17, 8'h00, 8'h00};
       end
       repeat (ipv6 ? 32 : 8) pkt.push_back(8'($urandom));
       if (!ipv6 && ip_target >= 0) begin
@@ -2528,22 +2514,12 @@ package gdp_tb_pkg;
       end
 
       // Add UDP and the payload
-      pkt.push_back(8'h30);
-      pkt.push_back(8'h39);
-      pkt.push_back(8'h12);
-      pkt.push_back(8'hB5);
-      pkt.push_back(8'(udp_len >> 8));
-      pkt.push_back(8'(udp_len));
-      pkt.push_back(8'h00);
-      pkt.push_back(8'h00);
+      pkt = {pkt, 8'h30, 8'h39, 8'h12, 8'hB5, 8'(udp_len >> 8), 8'(udp_len), 8'h00, 8'h00};
       repeat (payload) pkt.push_back(8'($urandom));
 
       // Compute m over the pseudo-header and the UDP header, then C over everything
       for (int i = 14 + (ipv6 ? 8 : 12); i < 14 + ip_len; i++) pseudo.push_back(pkt[i]);
-      pseudo.push_back(8'h00);
-      pseudo.push_back(8'd17);
-      pseudo.push_back(8'(udp_len >> 8));
-      pseudo.push_back(8'(udp_len));
+      pseudo = {pseudo, 8'h00, 8'd17, 8'(udp_len >> 8), 8'(udp_len)};
       covered = ones_add(ones_sum_bytes(pseudo, 0, pseudo.size()), ones_sum_bytes(pkt, 14 + ip_len, 8));
       if (udp_target >= 0) begin
         // Pick the first payload word so that the UDP checksum is the target
@@ -2577,13 +2553,9 @@ package gdp_tb_pkg;
         // Hand m' as m and 0xFFFF as C so that the computed checksum is zero
         int new_len = udp_len + 8;
         for (int i = 0; i < pseudo.size() - 2; i++) covered_bytes.push_back(pseudo[i]);
-        covered_bytes.push_back(8'(new_len >> 8));
-        covered_bytes.push_back(8'(new_len));
+        covered_bytes = {covered_bytes, 8'(new_len >> 8), 8'(new_len)};
         for (int i = 164; i < 168; i++) covered_bytes.push_back(txn.phv[i]);
-        covered_bytes.push_back(8'(new_len >> 8));
-        covered_bytes.push_back(8'(new_len));
-        covered_bytes.push_back(8'h00);
-        covered_bytes.push_back(8'h00);
+        covered_bytes = {covered_bytes, 8'(new_len >> 8), 8'(new_len), 8'h00, 8'h00};
         for (int i = 172; i < 180; i++) covered_bytes.push_back(txn.phv[i]);
         txn.l4_csum = 16'hFFFF;
         txn.l4_sum = ones_sum_bytes(covered_bytes, 0, covered_bytes.size());
@@ -2641,10 +2613,7 @@ package gdp_tb_pkg;
                                                item.index, field, expect_field));
       end else if (!bitmap[5] && out.size() == udp_at + expect_udp) begin
         for (int i = ip_at + (ipv6 ? 8 : 12); i < ip_at + (ipv6 ? 40 : 20); i++) pseudo.push_back(out[i]);
-        pseudo.push_back(8'h00);
-        pseudo.push_back(8'd17);
-        pseudo.push_back(expect_udp[15:8]);
-        pseudo.push_back(expect_udp[7:0]);
+        pseudo = {pseudo, 8'h00, 8'd17, expect_udp[15:8], expect_udp[7:0]};
         sum = ones_add(ones_sum_bytes(pseudo, 0, pseudo.size()), ones_sum_bytes(out, udp_at, expect_udp));
         tally(sum == 16'hFFFF, $sformatf("packet %0d UDP datagram sums to %04x", item.index, sum));
       end
@@ -2653,13 +2622,7 @@ package gdp_tb_pkg;
     // Checksums that pass between 0x0000 and 0xFFFF, real packets through the stack program
     task test_csum_wrap();
       gdp_program progs[16];
-      progs[1] = stack_program(0);
-      progs[2] = stack_program(1);
-      progs[3] = stack_program(1);
-      progs[3].policy.tunnel = 1'b1;
-      board.keep_outputs = 1'b1;
-      bring_up(progs, 1);
-      set_rates(0, 0, 100);
+      bring_up_stacks(progs);
 
       // Push the shim so that the lengths grow by 8 and both checksums step down
       $display("csum_wrap: IPv4 and UDP checksums down through zero");
