@@ -536,6 +536,16 @@ def bad_checksums(status):
     return [protocol for protocol, values in status.items() if TSHARK_STATUS_BAD in values]
 
 
+def tshark_problem(status, number, error):
+    """Return what tshark finds wrong with frame number, or None when it is clean."""
+    if number not in status:
+        return "tshark did not report the frame"
+    bad = bad_checksums(status[number])
+    if bad and not error:
+        return f"tshark reports a bad {', '.join(bad)} checksum"
+    return None
+
+
 # Commands
 
 
@@ -559,12 +569,9 @@ def command_gen(arguments):
     passed = failed = 0
     status = tshark_status(os.path.join(arguments.out, "expected.pcap"))
     for index, (frame, error) in enumerate(outputs):
-        bad = bad_checksums(status.get(index + 1, {}))
-        if index + 1 not in status:
-            print(f"FAIL {index} {names[index]}: tshark did not report the frame")
-            failed += 1
-        elif bad and not error:
-            print(f"FAIL {index} {names[index]}: expected packet has a bad {', '.join(bad)} checksum")
+        problem = tshark_problem(status, index + 1, error)
+        if problem:
+            print(f"FAIL {index} {names[index]}: expected packet, {problem}")
             failed += 1
         else:
             passed += 1
@@ -643,11 +650,9 @@ def command_check(arguments):
                     f"byte {position} is {seen_byte}, expected {expected_byte} "
                     f"({len(output)} bytes seen, {len(frame)} expected)"
                 )
-            bad = bad_checksums(status.get(record + 1, {}))
-            if record + 1 not in status:
-                problems.append("tshark did not report the frame")
-            elif bad and not error:
-                problems.append(f"tshark reports a bad {', '.join(bad)} checksum")
+            problem = tshark_problem(status, record + 1, error)
+            if problem:
+                problems.append(problem)
         if problems:
             print(f"FAIL {index} ({actions[index]}): {'; '.join(problems)}")
             failed += 1
