@@ -10,6 +10,10 @@ import sys
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
+import run_tests
+
+# Summary lines here may carry a prefix of several words, such as "gls reset:"
 SUMMARY = re.compile(r"^\s*(?:[\w ]+:\s*)?(\d+) passed, (\d+) failed\s*$", re.M)
 MODULE = re.compile(r"^\s*module\s+(\w+)\b.*?^\s*endmodule\b", re.M | re.S)
 
@@ -44,15 +48,6 @@ def run(command, log, timeout, cwd=ROOT):
     with open(log, "w") as handle:
         handle.write("$ " + " ".join(command) + "\n" + output)
     return status, output
-
-
-def verdict(status, output):
-    """Pass only with status 0 and a final summary line with passes and no failure."""
-    found = SUMMARY.findall(output)
-    if status != 0 or not found:
-        return False, found[-1] if found else None
-    passed, failed = (int(value) for value in found[-1])
-    return failed == 0 and passed > 0, found[-1]
 
 
 def prepare_cells(cell_dir, build):
@@ -115,7 +110,7 @@ def reset_check(build, models, netlist, timeout):
     for line in output.splitlines():
         if line.startswith("gls reset:"):
             print("  " + line, flush=True)
-    ok, _ = verdict(status, output)
+    ok, _ = run_tests.verdict(status, output, SUMMARY)
     return ok
 
 
@@ -139,7 +134,7 @@ def top_test(build, models, netlist, tests, jobs, timeout):
         command = [os.path.join(obj, "Vtb_top"), "+verilator+rand+reset+2", "+verilator+seed+1",
                    "+TEST=" + name, "+SEED=1"]
         status, output = run(command, os.path.join(build, "top-%s.log" % name), timeout)
-        passed, summary = verdict(status, output)
+        passed, summary = run_tests.verdict(status, output, SUMMARY)
         figure = ("%s passed, %s failed" % summary) if summary else "no summary line"
         print("  %-4s top/%s  %s" % ("PASS" if passed else "FAIL", name, figure), flush=True)
         ok = ok and passed

@@ -46,9 +46,9 @@ def run(command, log, timeout):
     return status, output
 
 
-def verdict(status, output):
+def verdict(status, output, summary=SUMMARY):
     """A step passes only with status 0 and a summary line with no failure."""
-    found = SUMMARY.findall(output)
+    found = summary.findall(output)
     if status != 0 or not found:
         return False, found[-1] if found else None
     passed, failed = (int(value) for value in found[-1])
