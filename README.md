@@ -58,7 +58,7 @@ plan review in `doc/design_review.rst` and the open items in
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth` |
 | RTL lines and branches hit | 90 % each | 861 of 861 lines, 249 of 249 branches, 3 constant functions excluded | `make coverage` |
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage` |
-| Proofs | pass, each with its depth | 13 of 13 (see below) | `make formal` |
+| Proofs and covers | pass, each with its depth | 14 of 14 (see below) | `make formal` |
 | Planted faults | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
 
 The proofs, with what was reduced, are listed in `doc/testplan.rst`:
@@ -69,6 +69,7 @@ The proofs, with what was reduced, are listed in `doc/testplan.rst`:
 | `xbar_beats` | `gdp_hdr_xbar`: beats per head, first and last flags, control, head taken with the last beat | unbounded (pdr) |
 | `apb_commit` | `gdp_apb_regs`: PREADY bound, table written only by a passed COMMIT into the shadow bank | unbounded (k-induction depth 8) |
 | `table_bank` | `gdp_apb_regs` with `gdp_prog_table`: a packet's word comes from the bank active at its handshake | unbounded (k-induction depth 5) |
+| `apb_write` | `gdp_apb_regs`: a COMMIT that passes every rule and writes the table is reachable | cover, step 68 |
 | `merger_count`, `merger_data`, `merger_progress` | `gdp_payload_merger` with `gdp_out_framer`: lengths, order, bytes, progress within 8 cycles | bounded, depths 8, 7 and 18 |
 
 Area by unit from `make synth`, against the plan's budget rows. Before is the
