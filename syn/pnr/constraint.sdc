@@ -17,7 +17,7 @@ set tree_latency [dict get {
   gdp_payload_merger 350
   gdp_out_framer 250
   gdp_pnr_tables 350
-  gdp_pkt_pipe 350
+  gdp_pkt_pipe 480
   gdp_field_updater 350
 } $unit]
 

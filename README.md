@@ -98,22 +98,46 @@ OpenROAD flow on asap7, from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`,
 at 3.125 ns with both corners (WC for setup, BC for hold). The SDC gives every
 port of a unit its own minimum and maximum delay from what drives or loads it
 in the block. `syn/pnr_report.py` then fails on a missing report or section,
-an unrouted net, a router DRC violation or negative slack. The whole block
-(about 284,000 cells after synthesis) is too large to lay out at once, so
-each unit runs alone. A unit under 40,000 cells runs at full size. The
-crossbar runs with `GATHER_LANES` of 8 (`UNIT_SIZE=lanes8`), because each of
-its 64 lanes is the same 224-to-1 byte select behind the same X1 lane map, so
-fewer lanes keep the longest path of each stage.
+an unrouted net, a router DRC violation or negative slack, and it reports the
+enables of the clock gates on their own. The whole block (about 284,000 cells
+after synthesis) is too large to lay out at once, so each unit runs alone. A
+unit under 40,000 cells runs at full size, and the register file runs with the
+program table and its 16 `fakeregfile_32x46` tiles as macros
+(`syn/pnr/gdp_pnr_tables.sv`).
 
-| Unit | Size | RTL | Cells | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | DRC | Make target |
-|---|---|---|---|---|---|---|---|---|
-| `gdp_valid_decoder` | full | before the scan test enable | 16,916 | 2,818 | 1,155 | 19.4 | 0 | `make pnr` |
-| `gdp_out_framer` | full | before tlast and tuser were held low without a beat | 3,762 | 643 | 63.6 | 54.4 | 0 | `make pnr` |
+Two units are over 40,000 cells and run at a reduced size through their own
+parameters, chosen so that each pipeline stage keeps the longest path it has
+at full size:
+
+- The crossbar runs with `GATHER_LANES` of 4 (`UNIT_SIZE=lanes4`). Each of its
+  64 lanes is the same 224-to-1 byte select behind the same X1 lane map, and
+  lane resolution in X1 stays whole, so the base of lane 63 and the carry into
+  the next beat still pass every slot compare, all six scan levels and the
+  carry add. What the reduced run leaves out is load: each byte of the X1 PHV
+  register drives 4 gather lanes instead of 64.
+- The field updater runs with `IP4_SUMS` of 0 (`UNIT_SIZE=ip4sums0`). The two
+  IPv4 header sums and old-length reads run in parallel with the UDP ones, and
+  the UDP sum is the deepest of the three because of the pseudo-header
+  weighting in front of its tree. At the reduced size both IPv4 slots take the
+  UDP sum and length word, so the checksum sums, length adders and wrap flag
+  of the last two stages keep every input they have at full size. Before
+  technology mapping, the longest path of each stage has the same number of
+  gate levels at both sizes (83, 30, 20, 28 and 27).
 
 Cells are counted after layout without fill and tap cells, and the area is the
-placed design area. The crossbar, the updater, the merger, `gdp_pkt_pipe` and
-the tables with APB have not been laid out yet (see `doc/known_issues.rst`).
-The block's area figure stays the one from `make synth`.
+placed design area. Each row is one run of the `make pnr` command in its first
+column on the RTL of this repository:
+
+| Unit, size | Cells | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Clock gate enables, setup WC / hold BC (ps) | DRC |
+|---|---|---|---|---|---|---|
+| `make pnr UNIT=gdp_payload_merger` | 14,153 | 1,850 | 89.7 | 22.2 | 1,256.7 / 201.2 | 0 |
+| `make pnr UNIT=gdp_valid_decoder` | 16,686 | 2,797 | 97.7 | 21.7 | 948.6 / 361.6 | 0 |
+| `make pnr UNIT=gdp_out_framer` | 3,802 | 647 | 65.3 | 54.1 | 540.7 / 147.0 | 0 |
+
+The worst setup path of each unit ends at a port, against the budget that the
+SDC gives it (the merger's `o_hdr_ready`, the decoder's `o_emitted_p2`, the
+framer's `o_beat_ready`). The block's area figure stays the one from
+`make synth`.
 
 `make gls GLS_NETLIST=<netlist>` simulates the netlist of `make synth` with the
 platform's cell models and the project's own models of `fakeregfile_32x46`
