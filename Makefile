@@ -119,11 +119,14 @@ GLS_NETLIST ?= $(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v
 GLS_BUILD ?= build-gls
 GLS_EXTRA ?=
 GLS_CHECKS ?= reset top
+GLS_JOBS ?= 3
+GLS_CXX ?=
 
 gls:
 	$(PYTHON) dv/gls/run_gls.py --netlist $(GLS_NETLIST) --build $(GLS_BUILD) \
-	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --jobs $(BUILD_JOBS) \
-	  --checks $(GLS_CHECKS) $(if $(GLS_EXTRA),--extra $(GLS_EXTRA))
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --jobs $(GLS_JOBS) \
+	  --checks $(GLS_CHECKS) $(if $(GLS_EXTRA),--extra $(GLS_EXTRA)) \
+	  $(if $(GLS_CXX),--cxx $(GLS_CXX))
 
 # Run the planted faults
 mutants:

@@ -5,6 +5,7 @@ import argparse
 import glob
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -12,6 +13,9 @@ import time
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 SUMMARY = re.compile(r"^\s*(?:[\w ]+:\s*)?(\d+) passed, (\d+) failed\s*$", re.M)
 MODULE = re.compile(r"^\s*module\s+(\w+)\b.*?^\s*endmodule\b", re.M | re.S)
+NOTIFIER = re.compile(r"^(\s*)reg notifier;", re.M)
+FLOP_OUTPUT = re.compile(r"^(\s*)buf \((QN?), (int_fwire_IQN?)\);", re.M)
+REPORT = re.compile(r"Walltime [\d.]+ s .*?allocated ([\d.]+) MB")
 
 # Cells that the project models itself, so the platform's copies are left out
 OWN_MODELS = {
@@ -55,16 +59,18 @@ def verdict(status, output):
     return failed == 0 and passed > 0, found[-1]
 
 
-def prepare_cells(cell_dir, build):
+def prepare_cells(cell_dir, build, folder="cells", for_verilator=False):
     """Write the platform's RVT models without the cells that have project models."""
     sources = sorted(glob.glob(os.path.join(cell_dir, "*RVT*.v")))
     empty = os.path.join(cell_dir, "empty.v")
     if not sources or not os.path.exists(empty):
         say("no RVT models or empty.v in %s" % cell_dir)
         return None
-    out_dir = os.path.join(build, "cells")
+    out_dir = os.path.join(build, folder)
     os.makedirs(out_dir, exist_ok=True)
     files = []
+    tied = 0
+    delayed = 0
     for source in sources:
         with open(source) as handle:
             text = handle.read()
@@ -78,12 +84,30 @@ def prepare_cells(cell_dir, build):
             return found.group(0)
 
         text = MODULE.sub(drop, text)
+
+        # Adapt the sequential cells to Verilator
+        # Verilator ignores the timing checks that drive the notifier, yet gives every flop its
+        # own trigger on the free notifier reg, which doubles the generated C++. Tie it to 0.
+        # Verilator also updates UDP flops like blocking assignments, so a flop on a gated clock
+        # can see a new value from a flop on the ungated clock in the same edge, or the reverse.
+        # A 10 ps clock-to-Q delay lets every flop sample before any output moves.
+        if for_verilator:
+            text, count = NOTIFIER.subn(r"\1wire notifier = 1'b0;", text)
+            tied += count
+            text, count = FLOP_OUTPUT.subn(r"\1buf #0.01 (\2, \3);", text)
+            delayed += count
+
         target = os.path.join(out_dir, os.path.basename(source))
         with open(target, "w") as handle:
             handle.write(text)
         files.append(target)
         if dropped:
             say("%s: project models used for %s" % (os.path.basename(source), ", ".join(dropped)))
+    if for_verilator:
+        if not tied or not delayed:
+            say("no notifier or flop output found in %s" % cell_dir)
+            return None
+        say("%s: %d notifiers tied to 0, %d flop outputs given 10 ps" % (folder, tied, delayed))
     return files + [empty]
 
 
@@ -119,29 +143,68 @@ def reset_check(build, models, netlist, timeout):
     return ok
 
 
-def top_test(build, models, netlist, tests, jobs, timeout):
+def find_clang():
+    """Return clang++ from PATH, plain or the newest versioned name, or None."""
+    if shutil.which("clang++"):
+        return "clang++"
+    versions = []
+    for folder in os.environ.get("PATH", "").split(os.pathsep):
+        for path in glob.glob(os.path.join(folder, "clang++-[0-9]*")):
+            number = os.path.basename(path).split("-")[1]
+            if number.isdigit():
+                versions.append((int(number), os.path.basename(path)))
+    return max(versions)[1] if versions else None
+
+
+def top_test(build, models, netlist, tests, jobs, cxx, opt, timeout):
     """Build tb_top on the netlist in Verilator and run the given tests."""
     obj = os.path.join(build, "top")
-    log = os.path.join(build, "top-build.log")
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+    command = ["verilator", "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "-Wno-SPECIFYIGN", "--x-initial", "unique", "--x-assign", "unique",
-               "--build-jobs", str(jobs), "--top-module", "tb_top", "-Mdir", obj, "-o", "Vtb_top"]
+               "--top-module", "tb_top", "-Mdir", obj, "-o", "Vtb_top"]
     command += models + [netlist] + [os.path.join(ROOT, name) for name in TB_FILES]
+
+    # Verilate
+    log = os.path.join(build, "top-verilate.log")
     start = time.time()
     status, output = run(command, log, timeout)
     if status != 0:
-        say("Verilator build failed, log %s" % log)
+        say("verilation failed, log %s" % log)
         print(output[-3000:])
         return False
-    say("testbench built in %.0f s" % (time.time() - start))
+    found = REPORT.search(output)
+    say("verilated in %.0f s%s" % (time.time() - start,
+                                   ", %s MB allocated" % found.group(1) if found else ""))
+
+    # Compile the C++
+    # Use clang for the netlist. Its wide OR trees come out as expressions about 120
+    # parentheses deep, and gcc 12 needs over 10 GB for such a file where clang needs 0.3 GB.
+    flags = ["CXX=" + cxx, "LINK=" + cxx, "OPT_FAST=" + opt, "OPT_SLOW=" + opt, "OPT_GLOBAL=" + opt]
+    if "clang" in os.path.basename(cxx):
+        flags += ["CFG_CXXFLAGS_STD=-std=gnu++20", "CFG_CXXFLAGS_COROUTINES=",
+                  "CFG_CXXFLAGS_PCH_I=-include-pch", "CFG_GCH_IF_CLANG=.gch",
+                  "USER_CPPFLAGS=-Wno-unknown-warning-option"]
+    command = ["make", "-j", str(jobs), "-C", obj, "-f", "Vtb_top.mk"] + flags
+    log = os.path.join(build, "top-compile.log")
+    start = time.time()
+    status, output = run(command, log, timeout)
+    if status != 0:
+        say("C++ compile failed, log %s" % log)
+        print(output[-3000:])
+        return False
+    say("compiled in %.0f s with %s %s" % (time.time() - start, cxx, opt))
+
+    # Run each test
     ok = True
     for name in tests:
         command = [os.path.join(obj, "Vtb_top"), "+verilator+rand+reset+2", "+verilator+seed+1",
                    "+TEST=" + name, "+SEED=1"]
+        start = time.time()
         status, output = run(command, os.path.join(build, "top-%s.log" % name), timeout)
         passed, summary = verdict(status, output)
         figure = ("%s passed, %s failed" % summary) if summary else "no summary line"
-        print("  %-4s top/%s  %s" % ("PASS" if passed else "FAIL", name, figure), flush=True)
+        print("  %-4s top/%s  %s  (%.0f s)" % ("PASS" if passed else "FAIL", name, figure,
+                                              time.time() - start), flush=True)
         ok = ok and passed
     return ok
 
@@ -155,6 +218,8 @@ def main():
     parser.add_argument("--tests", nargs="+", default=["smoke", "kat"])
     parser.add_argument("--checks", nargs="+", choices=["reset", "top"], default=["reset", "top"])
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--cxx", help="C++ compiler of the top build, clang++ by default")
+    parser.add_argument("--opt", default="-O0", help="its optimisation level")
     parser.add_argument("--timeout", type=int, default=7200)
     options = parser.parse_args()
     build = os.path.abspath(options.build)
@@ -166,22 +231,27 @@ def main():
     if check_netlist(netlist) is None:
         print("gls: 0 passed, 1 failed")
         return 1
-    cells = prepare_cells(options.cells, build)
-    if cells is None:
-        print("gls: 0 passed, 1 failed")
-        return 1
-    models = [os.path.join(ROOT, path) for path in OWN_MODELS.values()] + cells
-    models += [os.path.abspath(path) for path in options.extra]
+    own = [os.path.join(ROOT, path) for path in OWN_MODELS.values()]
+    extra = [os.path.abspath(path) for path in options.extra]
 
-    # Run both checks
+    # Run the chosen checks
     results = []
     if "reset" in options.checks:
         say("reset check from X (Icarus)")
-        results.append(("reset from X", reset_check(build, models, netlist, options.timeout)))
+        cells = prepare_cells(options.cells, build)
+        ok = cells is not None and reset_check(build, own + cells + extra, netlist, options.timeout)
+        results.append(("reset from X", ok))
     if "top" in options.checks:
         say("top-level tests %s (Verilator)" % " ".join(options.tests))
-        results.append(("top-level tests", top_test(build, models, netlist, options.tests,
-                                                    options.jobs, options.timeout)))
+        cxx = options.cxx or find_clang()
+        if not cxx or not shutil.which(cxx):
+            say("C++ compiler %s not found" % (cxx or "clang++"))
+            cells = None
+        else:
+            cells = prepare_cells(options.cells, build, "cells-verilator", for_verilator=True)
+        ok = cells is not None and top_test(build, own + cells + extra, netlist, options.tests,
+                                            options.jobs, cxx, options.opt, options.timeout)
+        results.append(("top-level tests", ok))
 
     for label, ok in results:
         say("%-16s %s" % (label, "PASS" if ok else "FAIL"))
