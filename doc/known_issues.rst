@@ -18,18 +18,6 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        hold figure at the fast corner and no DRC count yet. The timing of the
        clock-gate enables after placement (review finding DR-10) is therefore
        measured only for the laid-out units
-   * - No top-level test has run on the netlist
-     - ``make gls`` builds the smoke and known-answer tests on the ``make
-       synth`` netlist in Verilator. That build of about 284,000 cells ran for
-       40 minutes without finishing on a loaded machine and was stopped, so no
-       top-level test has passed at gate level yet. The reset check from X
-       passes on the same netlist
-   * - Two merger clock-gate enables are deep
-     - The enables of the skid head and carry gates come from the merger's
-       output handshake, about 19 cells and 750 ps deep at the slow corner
-       before placement, against 120 to 200 ps for the other new gates. They
-       have slack in ``make synth`` and are timed after placement only where
-       the merger has been laid out
    * - The merger and framer proofs are bounded
      - ``merger_count``, ``merger_data`` and ``merger_progress`` reach depths 8,
        7 and 18 in ``make formal``. abc pdr did not close the count or the
@@ -50,6 +38,23 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        ``gdp_pkt_pipe`` (row 6,000) and 3,035 for the tables and APB (row
        2,800). The block total of 37,374 um2 meets the 40,000 um2 target
        because the margin row and the smaller units absorb the difference
+   * - The gate-level top-level run is short
+     - ``make gls`` runs the smoke and known-answer tests on the netlist with
+       seed 1 only, because the build takes over an hour. The Verilator copy
+       of the flop models has a 10 ps clock-to-Q delay to avoid a race between
+       gated and ungated clocks, so the run checks function, not timing
+   * - Data outputs are unknown before the first beat in a 4-state simulation
+     - ``o_m_tdata`` and ``o_m_tkeep`` come from framer buffer entries without
+       reset, so they are X from reset until the first beat is written.
+       ``o_m_tvalid`` is low in that time and the specification sets no value
+       for them, so silicon is not affected. The reset check of ``make gls``
+       checks the control outputs only
+   * - A packet without a program can carry X in a 4-state simulation
+     - Found by reading, not run. A packet whose program entry was never
+       written indexes the emitted bits with unknown slot numbers in the
+       field updater. In silicon every emitted bit of such a packet is 0, so
+       the result is 0, but in Icarus or a gate-level run ``o_m_tuser`` of
+       that packet could show X
    * - Timing before placement is measured on data pins only
      - ``make synth`` falses the path from ``i_rst_n``, because the reset net is
        unbuffered before placement

@@ -139,19 +139,35 @@ SDC gives it (the merger's `o_hdr_ready`, the decoder's `o_emitted_p2`, the
 framer's `o_beat_ready`). The block's area figure stays the one from
 `make synth`.
 
-`make gls GLS_NETLIST=<netlist>` simulates the netlist of `make synth` with the
-platform's cell models and the project's own models of `fakeregfile_32x46`
-and the clock gate cell. It checks in Icarus that every control output is
-known in every cycle after a reset started from X, and runs the smoke and
-known-answer tests on the netlist in Verilator. `GLS_CHECKS=reset` runs the
-reset check alone.
+## Gate-level checks
 
-| Gate-level check | Netlist | Result | Make target |
-|---|---|---|---|
-| Control outputs known after a reset from X, data inputs at zero | `make synth` of the current RTL | 448 of 448 checks over 64 cycles | `make gls` |
-| The same with the data inputs unknown (`+DATA_X`) | the same | 448 of 448 | `make gls` (the reset check's binary run by hand with `+DATA_X`) |
-| The same, data inputs unknown | `make synth` before the framer held tlast and tuser low | 320 of 448, `o_m_tlast` and `o_m_tuser` unknown in every cycle | `make gls` |
-| Smoke and known-answer tests on the netlist | - | not run to the end: the Verilator build of the 284,000-cell netlist ran for 40 minutes without finishing | `make gls` |
+`make gls GLS_NETLIST=<netlist>` simulates the netlist of `make synth` with the
+platform's cell models and the project's own models of `fakeregfile_32x46` and
+the clock gate cell. It first checks in Icarus that every control output is
+known in every cycle after a reset started from X. It then builds the
+top-level testbench on the netlist in Verilator and runs the smoke and
+known-answer tests. `GLS_CHECKS=reset` or `GLS_CHECKS=top` runs one part alone.
+
+For the Verilator build, the sequential cell models are copied with their
+timing-check notifier tied to 0 and a 10 ps clock-to-Q delay on each flop
+output. Verilator updates the cells' flop tables like blocking assignments, so
+flops on gated and ungated clocks would otherwise race. The netlist's C++ is
+compiled with clang at `-O0` (`GLS_CXX` picks another compiler), because gcc
+12 needs over 10 GB for some of its files. The top-level part needs about
+7 GB of free memory and took 73 minutes on the 8-core development machine.
+
+| Gate-level check | Result | Make target |
+|---|---|---|
+| Control outputs known after a reset from X, data inputs at zero | 448 of 448 checks over 64 cycles | `make gls GLS_CHECKS=reset` |
+| The same with the data inputs unknown (`+DATA_X`) | 448 of 448 | the reset check's binary from `make gls` run with `+DATA_X` |
+| Smoke test on the netlist, seed 1 | 16 of 16 checks | `make gls GLS_CHECKS=top` |
+| Known-answer test on the netlist, seed 1 | 196 of 196 checks | `make gls GLS_CHECKS=top` |
+
+The netlist is the one of `make synth` whose figures are given above. The RTL
+has changed since only by the `GATHER_LANES` parameter of the crossbar, whose
+default keeps the full logic. An earlier netlist, before the framer held
+`o_m_tlast` and `o_m_tuser` low without a beat, failed the reset check with
+those two outputs unknown in every cycle (320 of 448).
 
 ## Building and testing
 
@@ -177,4 +193,5 @@ beside it.
 You need Verilator 5.052 with `verilator_coverage`, slang, Yosys with
 `read_slang`, SymbiYosys with bitwuzla and yosys-abc, Python 3 with scapy
 2.8.0, tshark and, for `make synth` and `make pnr`, OpenROAD-flow-scripts in
-`FLOW_HOME`. Icarus Verilog runs the reset check of `make gls`.
+`FLOW_HOME`. `make gls` needs Icarus Verilog for the reset check and clang++
+for the top-level build.
