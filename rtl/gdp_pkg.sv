@@ -23,6 +23,8 @@ package gdp_pkg;
   localparam int unsigned HDR_LEN_W = 8;
   localparam int unsigned MAX_HDR_BEATS = MAX_HDR_BYTES / BEAT_BYTES;
   localparam int unsigned HDR_BEAT_W = 2;
+  localparam int unsigned LEN_M1_W = 6;
+  localparam int unsigned OFFSET_W = 8;
 
   // Programs and banks
   localparam int unsigned NUM_PROGS = 16;
@@ -30,6 +32,10 @@ package gdp_pkg;
   localparam int unsigned NUM_BANKS = 2;
   localparam int unsigned TABLE_DEPTH = NUM_BANKS * NUM_PROGS;
   localparam int unsigned TABLE_ADDR_W = 5;
+
+  // Checksums and growth
+  localparam int unsigned CSUM_W = 16;
+  localparam int unsigned GROWTH_W = 12;
 
   // Frame length
   localparam int unsigned MAX_LEN_W = 14;
@@ -46,7 +52,7 @@ package gdp_pkg;
 
   // One emit slot as stored in the program word
   typedef struct packed {
-    logic [5:0]            len_m1;
+    logic [LEN_M1_W-1:0]   len_m1;
     logic [PHV_ADDR_W-1:0] base;
     logic                  pop;
     logic                  push;
@@ -82,9 +88,9 @@ package gdp_pkg;
 
   // PHV metadata
   typedef struct packed {
-    logic [15:0]              l4_sum;
-    logic [15:0]              l4_csum;
-    logic [7:0]               offset;
+    logic [CSUM_W-1:0]        l4_sum;
+    logic [CSUM_W-1:0]        l4_csum;
+    logic [OFFSET_W-1:0]      offset;
     logic [PROG_IDX_W-1:0]    prog;
     logic [NUM_INSTANCES-1:0] bitmap;
   } meta_t;
@@ -123,7 +129,7 @@ package gdp_pkg;
   // Per-packet control that rides with the first header beat
   typedef struct packed {
     err_t                 err;
-    logic [7:0]           offset;
+    logic [OFFSET_W-1:0]  offset;
     logic [HDR_LEN_W-1:0] hdr_len;
   } pkt_ctrl_t;
 
@@ -161,7 +167,9 @@ package gdp_pkg;
   } frame_event_t;
 
   // Ones-complement add with end-around carry
-  function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);
+  function automatic logic [15:0] ones_add;
+    input logic [15:0] a;
+    input logic [15:0] b;
     logic [16:0] sum;
     sum = {1'b0, a} + {1'b0, b};
     return sum[15:0] + {15'd0, sum[16]};
