@@ -8,14 +8,14 @@ module gdp_top
     input logic i_test_enable,
 
     // PHV and metadata
-    input  logic                  i_phv_valid,
-    output logic                  o_phv_ready,
-    input  logic [     PHV_W-1:0] i_phv_data,
-    input  logic [          31:0] i_phv_bitmap,
-    input  logic [PROG_IDX_W-1:0] i_phv_prog,
-    input  logic [           7:0] i_phv_offset,
-    input  logic [          15:0] i_phv_l4_csum,
-    input  logic [          15:0] i_phv_l4_sum,
+    input  logic                     i_phv_valid,
+    output logic                     o_phv_ready,
+    input  logic [        PHV_W-1:0] i_phv_data,
+    input  logic [NUM_INSTANCES-1:0] i_phv_bitmap,
+    input  logic [   PROG_IDX_W-1:0] i_phv_prog,
+    input  logic [     OFFSET_W-1:0] i_phv_offset,
+    input  logic [       CSUM_W-1:0] i_phv_l4_csum,
+    input  logic [       CSUM_W-1:0] i_phv_l4_sum,
 
     // Payload stream
     input  logic                  i_s_tvalid,
@@ -72,9 +72,9 @@ module gdp_top
 
   // Unit results
   logic         [   NUM_SLOTS-1:0]                emitted_p2;
-  logic signed  [            11:0]                growth_ip4a_p4;
-  logic signed  [            11:0]                growth_ip4b_p4;
-  logic signed  [            11:0]                growth_udp_p4;
+  logic signed  [    GROWTH_W-1:0]                growth_ip4a_p4;
+  logic signed  [    GROWTH_W-1:0]                growth_ip4b_p4;
+  logic signed  [    GROWTH_W-1:0]                growth_udp_p4;
   hdr_map_t                                       head_map;
   logic                                           head_hdr_over;
   patch_t       [ NUM_PATCHES-1:0]                patch_p6;
