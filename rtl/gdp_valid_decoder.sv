@@ -2,9 +2,7 @@
 
 module gdp_valid_decoder
   import gdp_pkg::*;
-#(
-    localparam int unsigned GROWTH_W = 12
-) (
+(
     input  logic                            i_clk,
     input  logic                            i_test_enable,
     input  logic                            i_advance,
@@ -32,7 +30,6 @@ module gdp_valid_decoder
   localparam int unsigned BASE_LEVELS = $clog2(NUM_GROUPS);
 
   // Widths of the length sums
-  localparam int unsigned LEN_M1_W = 6;
   localparam int unsigned LEN_W = LEN_M1_W + 1;
   localparam int unsigned GROUP_SUM_W = $clog2(GROUP_SIZE * (1 << LEN_M1_W) + 1);
   localparam int unsigned SAT_W = HDR_LEN_W;
@@ -282,23 +279,32 @@ module gdp_valid_decoder
   // Assertions
 `ifndef SYNTHESIS
   // The unit has no reset and no valid bits, so only checks that hold for any register contents
-  // are made here.
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      a_push_pop_exclusive :
-      assert ((pushed_p2_nxt & popped_p2_nxt) == '0)
-      else $error("slot decoded as both pushed and popped");
-      a_popped_not_emitted :
-      assert ((popped_p2_nxt & emitted_p2_nxt) == '0)
-      else $error("popped slot decoded as emitted");
-      a_hdr_len_cap :
-      assert (map_p4_nxt.hdr_len <= HDR_LEN_W'(MAX_HDR_BYTES))
-      else $error("header length above the cut");
-      a_over_at_cut :
-      assert (!hdr_over_p4_nxt || map_p4_nxt.hdr_len == HDR_LEN_W'(MAX_HDR_BYTES))
-      else $error("overlong header not cut at the limit");
-    end
-  end
+  // are made here, with no disable condition.
+  property p_push_pop_exclusive;
+    @(posedge i_clk) i_advance |-> (pushed_p2_nxt & popped_p2_nxt) == '0;
+  endproperty
+
+  property p_popped_not_emitted;
+    @(posedge i_clk) i_advance |-> (popped_p2_nxt & emitted_p2_nxt) == '0;
+  endproperty
+
+  property p_hdr_len_cap;
+    @(posedge i_clk) i_advance |-> map_p4_nxt.hdr_len <= HDR_LEN_W'(MAX_HDR_BYTES);
+  endproperty
+
+  property p_over_at_cut;
+    @(posedge i_clk)
+      i_advance && hdr_over_p4_nxt |-> map_p4_nxt.hdr_len == HDR_LEN_W'(MAX_HDR_BYTES);
+  endproperty
+
+  a_push_pop_exclusive :
+  assert property (p_push_pop_exclusive);
+  a_popped_not_emitted :
+  assert property (p_popped_not_emitted);
+  a_hdr_len_cap :
+  assert property (p_hdr_len_cap);
+  a_over_at_cut :
+  assert property (p_over_at_cut);
 `endif
 
 endmodule
