@@ -11,12 +11,15 @@ module gdp_field_updater
     input  logic                          i_advance,
     input  logic        [      PHV_W-1:0] i_phv,
     input  logic        [      PHV_W-1:0] i_phv_p2,
+    // The offset and program number of the metadata are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  meta_t                         i_meta,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  prog_t                         i_prog,
     input  logic        [  NUM_SLOTS-1:0] i_emitted_p2,
-    input  logic signed [           11:0] i_growth_ip4a,
-    input  logic signed [           11:0] i_growth_ip4b,
-    input  logic signed [           11:0] i_growth_udp,
+    input  logic signed [   GROWTH_W-1:0] i_growth_ip4a,
+    input  logic signed [   GROWTH_W-1:0] i_growth_ip4b,
+    input  logic signed [   GROWTH_W-1:0] i_growth_udp,
     output patch_t      [NUM_PATCHES-1:0] o_patch,
     output logic                          o_udp_zero,
     output logic                          o_len_wrap
@@ -27,6 +30,8 @@ module gdp_field_updater
   localparam int unsigned LEN_SUM_W = WORD_W + 2;
   localparam int unsigned NUM_IP4 = 2;
   localparam int unsigned TREE_ROWS = 4;
+  localparam int unsigned PARTIAL_TERMS = 3 + 2 * NUM_IP4;
+  localparam int unsigned FINAL_TERMS = 2 + NUM_IP4;
 
   // Field positions in words from the slot base
   localparam logic [WORD_ADDR_W-1:0] IP4_LEN_WORD = 7'd1;
@@ -158,86 +163,83 @@ module gdp_field_updater
   endfunction
 
   // Gated stage clock
-  logic                                         stage_clk;
+  logic                                           stage_clk;
 
   // Program fields
-  policy_t                                      policy;
-  slot_t       [  NUM_SLOTS-1:0]                slots;
-  logic        [    NUM_IP4-1:0][   SLOT_W-1:0] ip4_slot;
-  logic        [    NUM_IP4-1:0]                ip4_len_bit;
-  logic        [    NUM_IP4-1:0]                ip4_csum_bit;
+  policy_t                                        policy;
+  slot_t       [    NUM_SLOTS-1:0]                slots;
+  logic        [      NUM_IP4-1:0][   SLOT_W-1:0] ip4_slot;
+  logic        [      NUM_IP4-1:0]                ip4_len_bit;
+  logic        [      NUM_IP4-1:0]                ip4_csum_bit;
 
   // Stage 1
-  word_t       [  PHV_WORDS-1:0]                word_p1;
-  logic        [  NUM_SLOTS-1:0]                live_p1;
-  logic        [  NUM_SLOTS-1:0]                region_slot_p1;
-  word_mask_t                                   start_mark_p1;
-  word_mask_t                                   end_mark_p1;
-  word_mask_t                                   region_skip_p1;
-  word_mask_t                                   region_mask_p1;
-  word_mask_t                                   ph_mask_p1;
-  word_mask_t  [    NUM_IP4-1:0]                ip4_mask_p1;
-  logic        [    NUM_IP4-1:0][    END_W-1:0] ip4_start_p1;
-  logic        [    NUM_IP4-1:0][    END_W-1:0] ip4_end_p1;
-  logic        [    NUM_IP4-1:0]                ip4_above_udp_p1;
-  word_t       [    NUM_IP4-1:0]                ip4_len_old_p1;
-  logic        [      END_W-1:0]                udp_start_p1;
-  logic        [      END_W-1:0]                ph_first_p1;
-  logic        [      END_W-1:0]                ph_last_p1;
-  word_t                                        udp_len_old_p1;
-  word_t                                        csum_base_p1;
+  word_t       [    PHV_WORDS-1:0]                word_p1;
+  logic        [    NUM_SLOTS-1:0]                live_p1;
+  logic        [    NUM_SLOTS-1:0]                region_slot_p1;
+  word_mask_t                                     start_mark_p1;
+  word_mask_t                                     end_mark_p1;
+  word_mask_t                                     region_skip_p1;
+  word_mask_t                                     region_mask_p1;
+  word_mask_t                                     ph_mask_p1;
+  word_mask_t  [      NUM_IP4-1:0]                ip4_mask_p1;
+  logic        [      NUM_IP4-1:0][    END_W-1:0] ip4_start_p1;
+  logic        [      NUM_IP4-1:0][    END_W-1:0] ip4_end_p1;
+  logic        [      NUM_IP4-1:0]                ip4_above_udp_p1;
+  word_t       [      NUM_IP4-1:0]                ip4_len_old_p1;
+  logic        [        END_W-1:0]                udp_start_p1;
+  logic        [        END_W-1:0]                ph_first_p1;
+  logic        [        END_W-1:0]                ph_last_p1;
+  word_t                                          udp_len_old_p1;
+  word_t                                          csum_base_p1;
 
   // Stage 2
-  stage2_t                                      stage2_nxt;
-  stage2_t                                      stage2_r;
-  word_t       [  PHV_WORDS-1:0]                word_p2;
-  word_t       [  PHV_WORDS-1:0]                udp_word_weighted_p2;
-  word_mask_t                                   udp_word_mask_p2;
-  word_t       [    NUM_IP4-1:0][TREE_ROWS-1:0] ip4_rows_p2;
-  word_t       [  TREE_ROWS-1:0]                udp_rows_p2;
-  apply_t                                       apply_p2;
-  logic        [    NUM_IP4-1:0]                ip4_in_region_p2;
+  stage2_t                                        stage2_nxt;
+  stage2_t                                        stage2_r;
+  word_t       [    PHV_WORDS-1:0]                word_p2;
+  word_t       [    PHV_WORDS-1:0]                udp_word_weighted_p2;
+  word_mask_t                                     udp_word_mask_p2;
+  word_t       [      NUM_IP4-1:0][TREE_ROWS-1:0] ip4_rows_p2;
+  word_t       [    TREE_ROWS-1:0]                udp_rows_p2;
+  apply_t                                         apply_p2;
+  logic        [      NUM_IP4-1:0]                ip4_in_region_p2;
 
   // Stage 3
-  stage3_t                                      stage3_nxt;
-  stage3_t                                      stage3_r;
-  word_t       [    NUM_IP4-1:0][          1:0] ip4_pair_p3;
-  word_t       [            1:0]                udp_pair_p3;
-  word_t       [    NUM_IP4-1:0]                ip4_sum_p3;
-  word_t                                        udp_sum_p3;
+  stage3_t                                        stage3_nxt;
+  stage3_t                                        stage3_r;
+  word_t       [      NUM_IP4-1:0][          1:0] ip4_pair_p3;
+  word_t       [              1:0]                udp_pair_p3;
+  word_t       [      NUM_IP4-1:0]                ip4_sum_p3;
+  word_t                                          udp_sum_p3;
 
   // Stage 4
-  stage4_t                                      stage4_nxt;
-  stage4_t                                      stage4_r;
-  logic signed [    NUM_IP4-1:0][LEN_SUM_W-1:0] ip4_len_sum_p4;
-  logic signed [  LEN_SUM_W-1:0]                udp_len_sum_p4;
-  word_t       [    NUM_IP4-1:0]                ip4_len_emit_p4;
-  word_t                                        udp_len_emit_p4;
-  logic        [    NUM_IP4-1:0]                ip4_len_only_p4;
-  logic                                         len_wrap_p4;
-  word_t       [            6:0]                partial_word_p4;
-  logic        [            6:0]                partial_mask_p4;
-  word_t       [            1:0]                partial_pair_p4;
-  word_t                                        partial_p4;
+  stage4_t                                        stage4_nxt;
+  stage4_t                                        stage4_r;
+  logic signed [      NUM_IP4-1:0][LEN_SUM_W-1:0] ip4_len_sum_p4;
+  logic signed [    LEN_SUM_W-1:0]                udp_len_sum_p4;
+  word_t       [      NUM_IP4-1:0]                ip4_len_emit_p4;
+  word_t                                          udp_len_emit_p4;
+  logic        [      NUM_IP4-1:0]                ip4_len_only_p4;
+  logic                                           len_wrap_p4;
+  word_t       [PARTIAL_TERMS-1:0]                partial_word_p4;
+  logic        [PARTIAL_TERMS-1:0]                partial_mask_p4;
+  word_t       [              1:0]                partial_pair_p4;
+  word_t                                          partial_p4;
 
   // Stage 5
-  stage5_t                                      stage5_nxt;
-  stage5_t                                      stage5_r;
-  word_t       [    NUM_IP4-1:0]                ip4_csum_p5;
-  word_t       [            3:0]                final_word_p5;
-  logic        [            3:0]                final_mask_p5;
-  word_t       [            1:0]                final_pair_p5;
-  word_t                                        udp_csum_computed_p5;
-  word_t                                        udp_csum_p5;
-  logic                                         udp_zero_p5;
-  patch_t      [NUM_PATCHES-1:0]                patch_p5;
+  stage5_t                                        stage5_nxt;
+  stage5_t                                        stage5_r;
+  word_t       [      NUM_IP4-1:0]                ip4_csum_p5;
+  word_t       [  FINAL_TERMS-1:0]                final_word_p5;
+  logic        [  FINAL_TERMS-1:0]                final_mask_p5;
+  word_t       [              1:0]                final_pair_p5;
+  word_t                                          udp_csum_computed_p5;
+  word_t                                          udp_csum_p5;
+  logic                                           udp_zero_p5;
+  patch_t      [  NUM_PATCHES-1:0]                patch_p5;
 
   // Stage 6
-  stage6_t                                      stage6_nxt;
-  stage6_t                                      stage6_r;
-
-  // Fields the updater never needs
-  logic                                         unused_fields;
+  stage6_t                                        stage6_nxt;
+  stage6_t                                        stage6_r;
 
   assign policy          = i_prog.policy;
   assign slots           = i_prog.slots;
@@ -517,7 +519,7 @@ module gdp_field_updater
   end
 
   gdp_masked_sum #(
-      .NUM_IN (7),
+      .NUM_IN (PARTIAL_TERMS),
       .NUM_OUT(2),
       .WORD_W (WORD_W)
   ) u_partial_sum (
@@ -565,7 +567,7 @@ module gdp_field_updater
   end
 
   gdp_masked_sum #(
-      .NUM_IN (4),
+      .NUM_IN (FINAL_TERMS),
       .NUM_OUT(2),
       .WORD_W (WORD_W)
   ) u_final_sum (
@@ -635,17 +637,16 @@ module gdp_field_updater
   assign o_udp_zero = stage6_r.udp_zero;
   assign o_len_wrap = stage6_r.len_wrap;
 
-  assign unused_fields = ^{i_meta.offset, i_meta.prog};
-
   // Assertions
 `ifndef SYNTHESIS
-  // Check the zero rules as the checksum is formed
-  always_comb begin
-    if (udp_csum_p5 == 16'h0000) begin
-      assert (stage5_r.c_zero && !(stage5_r.ph_ipv6 && !stage5_r.tunnel))
-      else $error("UDP checksum of zero formed without an allowed received zero");
-    end
-  end
+  // The unit has no reset, so the check holds for any register contents and is never disabled.
+  property p_udp_zero_allowed;
+    @(posedge i_clk) udp_csum_p5 == 16'h0000 |->
+      stage5_r.c_zero && !(stage5_r.ph_ipv6 && !stage5_r.tunnel);
+  endproperty
+
+  a_udp_zero_allowed :
+  assert property (p_udp_zero_allowed);
 `endif
 
 endmodule
