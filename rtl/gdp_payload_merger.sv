@@ -8,12 +8,12 @@ module gdp_payload_merger
     input logic i_test_enable,
 
     // Payload offsets
-    input  logic       i_offset_push,
+    input  logic                i_offset_push,
     // Only the beat part of P is queued, the lane part returns with the header beat
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [7:0] i_offset,
+    input  logic [OFFSET_W-1:0] i_offset,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       o_offset_full,
+    output logic                o_offset_full,
 
     // Payload stream
     input  logic                  i_s_tvalid,
@@ -36,7 +36,6 @@ module gdp_payload_merger
     output logic o_idle
 );
 
-  localparam int unsigned OFFSET_W = 8;
   localparam int unsigned OFFSET_LEVEL_W = $clog2(OFFSET_QUEUE_DEPTH + 1);
   localparam int unsigned SKID_DEPTH = 2;
   localparam int unsigned SKID_LEVEL_W = 2;
@@ -175,9 +174,11 @@ module gdp_payload_merger
   endfunction
 
   // Add the short first beat to a token's causes
-  function automatic stream_err_t token_err(input stream_err_t err, input logic first,
-                                            input logic [COUNT_W-1:0] count,
-                                            input logic [LANE_W-1:0] offset);
+  function automatic stream_err_t token_err;
+    input stream_err_t err;
+    input logic first;
+    input logic [COUNT_W-1:0] count;
+    input logic [LANE_W-1:0] offset;
     stream_err_t result;
     result = err;
     result.runt = err.runt | (first & (count < {1'b0, offset}));
