@@ -15,8 +15,10 @@ module gdp_apb_regs
     input  logic [APB_ADDR_W-1:0] i_paddr,
     // Bits 31, 23 and 15 belong to no field
     input  logic [APB_DATA_W-1:0] i_pwdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [           3:0] i_pstrb,
     // Protection is ignored by the block
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [           2:0] i_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [APB_DATA_W-1:0] o_prdata,
@@ -47,7 +49,15 @@ module gdp_apb_regs
   localparam int unsigned REG_INDEX_W = APB_ADDR_W - 2;
   localparam int unsigned STAGE_LEN_W = 7;
   localparam int unsigned NUM_COUNTERS = 5;
+  localparam int unsigned COUNTER_SEL_W = $clog2(NUM_COUNTERS);
   localparam int unsigned MAX_SLOT_LEN = 64;
+
+  // Slot lengths in bytes that the commit rules accept
+  localparam logic [STAGE_LEN_W-1:0] IP4_LEN_MIN = STAGE_LEN_W'(20);
+  localparam logic [STAGE_LEN_W-1:0] IP4_LEN_MAX = STAGE_LEN_W'(60);
+  localparam logic [STAGE_LEN_W-1:0] UDP_LEN_MIN = STAGE_LEN_W'(8);
+  localparam logic [STAGE_LEN_W-1:0] PH_IPV4_LEN_MIN = STAGE_LEN_W'(20);
+  localparam logic [STAGE_LEN_W-1:0] PH_IPV6_LEN_MIN = STAGE_LEN_W'(40);
 
   // Byte offsets
   localparam logic [APB_ADDR_W-1:0] OFFSET_ID = 12'h000;
@@ -128,100 +138,100 @@ module gdp_apb_regs
   endfunction
 
   // Access decode
-  logic        [ REG_INDEX_W-1:0]                reg_index;
-  reg_sel_e                                      reg_sel;
-  logic                                          read_only;
-  logic        [      SLOT_W-1:0]                slot_sel;
-  logic        [             2:0]                counter_sel;
-  logic                                          access;
-  logic                                          busy;
-  logic                                          first_write;
-  logic                                          command;
-  logic        [   MAX_LEN_W-1:0]                max_len_strobe;
-  logic        [   MAX_LEN_W-1:0]                max_len_merged;
-  logic                                          max_len_low;
-  logic                                          decode_error;
-  logic        [            31:0]                read_data;
+  logic        [  REG_INDEX_W-1:0]                reg_index;
+  reg_sel_e                                       reg_sel;
+  logic                                           read_only;
+  logic        [       SLOT_W-1:0]                slot_sel;
+  logic        [COUNTER_SEL_W-1:0]                counter_sel;
+  logic                                           access;
+  logic                                           busy;
+  logic                                           first_write;
+  logic                                           command;
+  logic        [    MAX_LEN_W-1:0]                max_len_strobe;
+  logic        [    MAX_LEN_W-1:0]                max_len_merged;
+  logic                                           max_len_low;
+  logic                                           decode_error;
+  logic        [   APB_DATA_W-1:0]                read_data;
 
   // Response registers
-  logic                                          setup;
-  logic                                          command_wait;
-  logic        [  APB_DATA_W-1:0]                prdata_r;
-  logic        [  APB_DATA_W-1:0]                prdata_nxt;
-  logic                                          pready_r;
-  logic                                          pready_nxt;
-  logic                                          pslverr_r;
-  logic                                          pslverr_nxt;
+  logic                                           setup;
+  logic                                           command_wait;
+  logic        [   APB_DATA_W-1:0]                prdata_r;
+  logic        [   APB_DATA_W-1:0]                prdata_nxt;
+  logic                                           pready_r;
+  logic                                           pready_nxt;
+  logic                                           pslverr_r;
+  logic                                           pslverr_nxt;
 
   // Requests of this access
-  logic                                          ctrl_write;
-  logic                                          max_len_write;
-  logic        [    ERR_BITS-1:0]                err_clear;
-  logic                                          swap;
-  logic        [NUM_COUNTERS-1:0]                count_clear;
-  logic                                          commit_start;
-  logic                                          readback_start;
-  logic                                          slot_write;
-  logic                                          policy_write;
-  logic                                          readback_load;
-  logic                                          readback_valid;
-  logic                                          table_write;
-  logic        [TABLE_ADDR_W-1:0]                shadow_addr;
+  logic                                           ctrl_write;
+  logic                                           max_len_write;
+  logic        [     ERR_BITS-1:0]                err_clear;
+  logic                                           swap;
+  logic        [ NUM_COUNTERS-1:0]                count_clear;
+  logic                                           commit_start;
+  logic                                           readback_start;
+  logic                                           slot_write;
+  logic                                           policy_write;
+  logic                                           readback_load;
+  logic                                           readback_valid;
+  logic                                           table_write;
+  logic        [ TABLE_ADDR_W-1:0]                shadow_addr;
 
   // Control registers
-  logic                                          enable_r;
-  logic                                          enable_nxt;
-  logic        [   MAX_LEN_W-1:0]                max_len_r;
-  logic        [   MAX_LEN_W-1:0]                max_len_nxt;
-  logic                                          active_bank_r;
-  logic                                          active_bank_nxt;
-  logic        [   NUM_BANKS-1:0][NUM_PROGS-1:0] prog_valid_r;
-  logic        [   NUM_BANKS-1:0][NUM_PROGS-1:0] prog_valid_nxt;
-  logic        [    ERR_BITS-1:0]                err_status_r;
-  logic        [    ERR_BITS-1:0]                err_status_nxt;
-  logic        [    ERR_BITS-1:0]                err_set;
-  logic        [NUM_COUNTERS-1:0]                count_event;
-  logic        [NUM_COUNTERS-1:0][         31:0] count_r;
-  logic        [NUM_COUNTERS-1:0][         31:0] count_nxt;
+  logic                                           enable_r;
+  logic                                           enable_nxt;
+  logic        [    MAX_LEN_W-1:0]                max_len_r;
+  logic        [    MAX_LEN_W-1:0]                max_len_nxt;
+  logic                                           active_bank_r;
+  logic                                           active_bank_nxt;
+  logic        [    NUM_BANKS-1:0][NUM_PROGS-1:0] prog_valid_r;
+  logic        [    NUM_BANKS-1:0][NUM_PROGS-1:0] prog_valid_nxt;
+  logic        [     ERR_BITS-1:0]                err_status_r;
+  logic        [     ERR_BITS-1:0]                err_status_nxt;
+  logic        [     ERR_BITS-1:0]                err_set;
+  logic        [ NUM_COUNTERS-1:0]                count_event;
+  logic        [ NUM_COUNTERS-1:0][         31:0] count_r;
+  logic        [ NUM_COUNTERS-1:0][         31:0] count_nxt;
 
   // Command sequencing
-  logic                                          commit_write_r;
-  logic                                          readback_read_r;
-  logic                                          readback_load_r;
-  logic                                          commit_ok_r;
-  logic                                          commit_ok_nxt;
-  logic        [  PROG_IDX_W-1:0]                command_prog_r;
-  logic        [  PROG_IDX_W-1:0]                command_prog_nxt;
+  logic                                           commit_write_r;
+  logic                                           readback_read_r;
+  logic                                           readback_load_r;
+  logic                                           commit_ok_r;
+  logic                                           commit_ok_nxt;
+  logic        [   PROG_IDX_W-1:0]                command_prog_r;
+  logic        [   PROG_IDX_W-1:0]                command_prog_nxt;
 
   // Staging buffer
-  stage_slot_t [   NUM_SLOTS-1:0]                stage_slot_r;
-  stage_slot_t [   NUM_SLOTS-1:0]                stage_slot_nxt;
-  policy_t                                       stage_policy_r;
-  policy_t                                       stage_policy_nxt;
+  stage_slot_t [    NUM_SLOTS-1:0]                stage_slot_r;
+  stage_slot_t [    NUM_SLOTS-1:0]                stage_slot_nxt;
+  policy_t                                        stage_policy_r;
+  policy_t                                        stage_policy_nxt;
 
   // Commit rule check
-  logic        [   NUM_SLOTS-1:0]                used;
-  logic        [   NUM_SLOTS-1:0]                extent_ok;
-  logic        [   NUM_SLOTS-1:0]                even;
-  logic        [   NUM_SLOTS-1:0]                ipv4_ok;
-  logic        [   NUM_SLOTS-1:0]                udp_ok;
-  logic        [   NUM_SLOTS-1:0]                ph_ipv4_ok;
-  logic        [   NUM_SLOTS-1:0]                ph_ipv6_ok;
-  logic        [   NUM_SLOTS-1:0]                from_udp;
-  logic                                          ip4a_named;
-  logic                                          ip4b_named;
-  logic                                          udp_named;
-  logic                                          rule_1;
-  logic                                          rule_2;
-  logic                                          rule_3;
-  logic                                          rule_4;
-  logic                                          rule_5;
-  logic                                          rules_ok;
+  logic        [    NUM_SLOTS-1:0]                used;
+  logic        [    NUM_SLOTS-1:0]                extent_ok;
+  logic        [    NUM_SLOTS-1:0]                even;
+  logic        [    NUM_SLOTS-1:0]                ipv4_ok;
+  logic        [    NUM_SLOTS-1:0]                udp_ok;
+  logic        [    NUM_SLOTS-1:0]                ph_ipv4_ok;
+  logic        [    NUM_SLOTS-1:0]                ph_ipv6_ok;
+  logic        [    NUM_SLOTS-1:0]                from_udp;
+  logic                                           ip4a_named;
+  logic                                           ip4b_named;
+  logic                                           udp_named;
+  logic                                           rule_1;
+  logic                                           rule_2;
+  logic                                           rule_3;
+  logic                                           rule_4;
+  logic                                           rule_5;
+  logic                                           rules_ok;
 
   // Decode the register
   assign reg_index = i_paddr[APB_ADDR_W-1:2];
   assign slot_sel = reg_index[SLOT_W-1:0];
-  assign counter_sel = reg_index[2:0];
+  assign counter_sel = reg_index[COUNTER_SEL_W-1:0];
 
   always_comb begin
     reg_sel   = SEL_NONE;
@@ -468,10 +478,10 @@ module gdp_apb_regs
     assign extent_ok[s] = (len != '0) & (len <= STAGE_LEN_W'(MAX_SLOT_LEN))
                         & (extent <= (PHV_ADDR_W + 1)'(PHV_BYTES));
     assign even[s] = ~base[0] & ~len[0];
-    assign ipv4_ok[s] = ~base[0] & (len[1:0] == 2'd0) & (len >= 7'd20) & (len <= 7'd60);
-    assign udp_ok[s] = len >= 7'd8;
-    assign ph_ipv4_ok[s] = ~base[0] & (len >= 7'd20);
-    assign ph_ipv6_ok[s] = ~base[0] & (len >= 7'd40);
+    assign ipv4_ok[s] = ~base[0] & (len[1:0] == 2'd0) & (len >= IP4_LEN_MIN) & (len <= IP4_LEN_MAX);
+    assign udp_ok[s] = len >= UDP_LEN_MIN;
+    assign ph_ipv4_ok[s] = ~base[0] & (len >= PH_IPV4_LEN_MIN);
+    assign ph_ipv6_ok[s] = ~base[0] & (len >= PH_IPV6_LEN_MIN);
   end
 
   // Combine the rules
