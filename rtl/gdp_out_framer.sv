@@ -27,7 +27,8 @@ module gdp_out_framer
 );
 
   localparam int unsigned DEPTH = 2;
-  localparam logic [1:0] FULL = 2'(DEPTH);
+  localparam int unsigned FILL_W = $clog2(DEPTH + 1);
+  localparam logic [FILL_W-1:0] FULL = FILL_W'(DEPTH);
   localparam logic [MAX_LEN_W-1:0] BEAT_LEN = MAX_LEN_W'(BEAT_BYTES);
 
   // Causes known from the PHV, kept when a packet is cut
@@ -60,8 +61,8 @@ module gdp_out_framer
   entry_t                 entry_in;
 
   // Output buffer
-  logic   [          1:0] fill_r;
-  logic   [          1:0] fill_nxt;
+  logic   [   FILL_W-1:0] fill_r;
+  logic   [   FILL_W-1:0] fill_nxt;
   logic                   wr_ptr_r;
   logic                   rd_ptr_r;
   logic                   rd_ptr_nxt;
@@ -143,11 +144,11 @@ module gdp_out_framer
 
   // Update the buffer pointers
   always_comb begin
-    fill_nxt   = fill_r + 2'(push) - 2'(pop);
+    fill_nxt   = fill_r + FILL_W'(push) - FILL_W'(pop);
     rd_ptr_nxt = rd_ptr_r ^ pop;
 
     // Look ahead at the next head, which is the incoming beat when the buffer drains
-    if (fill_r == 2'(pop)) begin
+    if (fill_r == FILL_W'(pop)) begin
       head_drop_nxt = entry_in.drop;
     end else begin
       head_drop_nxt = entries[rd_ptr_nxt].drop;
