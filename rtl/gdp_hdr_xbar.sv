@@ -110,15 +110,15 @@ module gdp_hdr_xbar
   // Rebase each slot to lane 0 of this beat
   // Adding 64k per slot runs beside the offset compare and keeps the add off the scan path.
   always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
       slot_base[slot] = i_head_map.delta[slot] + {beat_index_r, LANE_W'(0)};
     end
   end
 
   // Mark the lane where each emitted slot starts
   always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int unsigned lane = 0; lane < BEAT_BYTES; lane++) begin
         slot_start[slot][lane] = i_head_map.emitted[slot]
             && (i_head_map.offset[slot] == {beat_index_r, LANE_W'(lane)});
       end
@@ -130,8 +130,8 @@ module gdp_hdr_xbar
   always_comb begin
     start_mark = '0;
     start_base = '0;
-    for (int lane = 0; lane < BEAT_BYTES; lane++) begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    for (int unsigned lane = 0; lane < BEAT_BYTES; lane++) begin
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
         start_mark[lane] = start_mark[lane] | slot_start[slot][lane];
         start_base[lane] = start_base[lane]
             | ({PHV_ADDR_W{slot_start[slot][lane]}} & slot_base[slot]);
@@ -163,7 +163,7 @@ module gdp_hdr_xbar
   assign end_base = scan_base[SCAN_LEVELS];
 
   always_comb begin
-    for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+    for (int unsigned lane = 0; lane < BEAT_BYTES; lane++) begin
       lane_base[lane] = end_mark[lane] ? end_base[lane] : carry_r;
     end
   end
@@ -208,7 +208,7 @@ module gdp_hdr_xbar
 
     // Decode the lane address one-hot
     always_comb begin
-      for (int byte_index = 0; byte_index < PHV_BYTES; byte_index++) begin
+      for (int unsigned byte_index = 0; byte_index < PHV_BYTES; byte_index++) begin
         select[byte_index] = (x1_base_r[lane] == addr_t'(byte_index - lane));
       end
     end
@@ -216,7 +216,7 @@ module gdp_hdr_xbar
     // AND-OR the selected byte
     always_comb begin
       data = '0;
-      for (int byte_index = 0; byte_index < PHV_BYTES; byte_index++) begin
+      for (int unsigned byte_index = 0; byte_index < PHV_BYTES; byte_index++) begin
         data = data | ({8{select[byte_index]}} & x1_phv_r[8*byte_index+:8]);
       end
     end
