@@ -85,11 +85,12 @@ module gdp_rf_1r1w #(
 
   // Assertions
 `ifndef SYNTHESIS
-  always @(posedge i_clk) begin
-    a_no_read_write_collision :
-    assert (!(i_ren && i_wen && (i_raddr == i_waddr)))
-    else $error("read and write of address %0d in one cycle", i_raddr);
-  end
+  property p_no_read_write_collision;
+    @(posedge i_clk) !(i_ren && i_wen && (i_raddr == i_waddr));
+  endproperty
+
+  a_no_read_write_collision :
+  assert property (p_no_read_write_collision);
 `endif
 
 endmodule
