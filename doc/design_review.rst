@@ -102,15 +102,19 @@ plan.
      - The stall enables drive about 19,000 flops through hold multiplexers
      - medium
      - The first synthesis showed the area was needed, so the stage registers
-       of the top, the decoder and the updater are clocked through clock gates
-       behind ``gdp_clock_gate``, and the advance drives three gates. The
-       crossbar's X1 and X2 registers are gated on their load enables
+       of ``gdp_pkt_pipe``, the decoder and the updater are clocked through
+       clock gates behind ``gdp_clock_gate``, and the advance drives three
+       gates. The crossbar's X1 and X2 registers, the merger's skid head,
+       second skid entry and carry beat, and the framer's two buffer entries
+       are gated on their load enables
      - ``make synth`` area by unit (37,374 um2 in all, against 41,252 um2
        before the gates), and every top-level test in ``make test`` runs
-       through the gates. ``make pnr`` times the enables after clock tree
-       synthesis through the gates, at both corners, for the units it has laid
-       out (the decoder and the framer, listed in the README). The other units
-       are not laid out yet
+       through the gates. ``make pnr`` times the gate enables on their own
+       after clock tree synthesis, at both corners. The merger, decoder and
+       framer meet with 1,257, 949 and 541 ps of setup slack at WC on their
+       gate enables (README layout table). The layouts of ``gdp_pkt_pipe``,
+       the crossbar and the updater have not finished, so the stage gates
+       and the X1 and X2 gates are not yet timed after placement
    * - DR-11
      - Area rows left out the slot state carried to the head and the program
        capture register

@@ -12,12 +12,31 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
 
    * - Item
      - Reason
-   * - Layout of some units not run
-     - ``make pnr`` has laid out the units listed in the README's layout
-       table. The units missing from that table have no routed timing, no
-       hold figure at the fast corner and no DRC count yet. The timing of the
-       clock-gate enables after placement (review finding DR-10) is therefore
-       measured only for the laid-out units
+   * - Layout of the packet pipeline, crossbar and updater not finished
+     - ``make pnr`` has laid out the merger, decoder, framer and the tables
+       with APB (README layout table). ``gdp_pkt_pipe`` (41,382 cells after
+       the flow's synthesis), the crossbar at ``UNIT_SIZE=lanes4`` and the
+       updater at ``UNIT_SIZE=ip4sums0`` have no routed result yet, so their
+       routed timing, hold at BC and DRC count, and the timing of the stage
+       and crossbar gate enables after placement (review finding DR-10), are
+       not measured
+   * - Packet pipeline layout short of its port budgets after clock tree synthesis
+     - The first run, with the SDC's clock tree delay of 350 ps for
+       ``gdp_pkt_pipe``, had -75 ps of setup slack at WC after clock tree
+       synthesis on the stage tap outputs (``o_phv_p2`` and the others),
+       because its gated tree is 483 ps deep. It was stopped, and the SDC now
+       carries 480 ps. The second run had -67.5 ps after clock tree
+       synthesis on one path only, ``i_xbar_idle`` to ``o_idle``, because the
+       SDC leaves 150 ps between the units' idle outputs (1,750 ps) and the
+       pipeline's idle output (1,950 ps) for an OR of three gates that needs
+       about 220 ps. The units' idle outputs come from flops a few gates deep,
+       so that budget can be split again without a change to the RTL. The
+       second run had not finished routing when this list was written
+   * - Crossbar layout congestion
+     - The crossbar at ``UNIT_SIZE=lanes8`` and 40 % utilization was still
+       removing global routing overflow after an hour and was stopped. The
+       second run uses 4 lanes at 25 % utilization and had not finished
+       routing when this list was written
    * - The merger and framer proofs are bounded
      - ``merger_count``, ``merger_data`` and ``merger_progress`` reach depths 8,
        7 and 18 in ``make formal``. abc pdr did not close the count or the

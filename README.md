@@ -56,7 +56,7 @@ plan review in `doc/design_review.rst` and the open items in
 | Cell area, the 16 program table tiles included | under 40,000 um2 | 37,374 um2 | `make synth` |
 | Setup slack at 3.125 ns, slow corner, before placement | no negative slack | worst 740 ps (`o_phv_ready` against its 40 % output budget), 1,248 ps register to register | `make synth` |
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth` |
-| RTL lines and branches hit | 90 % each | 861 of 861 lines, 249 of 249 branches, 3 constant functions excluded | `make coverage` |
+| RTL lines and branches hit | 90 % each | 860 of 860 lines, 250 of 250 branches, 3 constant functions and 1 layout-only branch excluded | `make coverage` |
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage` |
 | Proofs and covers | pass, each with its depth | 14 of 14 (see below) | `make formal` |
 | Planted faults | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
@@ -133,11 +133,14 @@ column on the RTL of this repository:
 | `make pnr UNIT=gdp_payload_merger` | 14,153 | 1,850 | 89.7 | 22.2 | 1,256.7 / 201.2 | 0 |
 | `make pnr UNIT=gdp_valid_decoder` | 16,686 | 2,797 | 97.7 | 21.7 | 948.6 / 361.6 | 0 |
 | `make pnr UNIT=gdp_out_framer` | 3,802 | 647 | 65.3 | 54.1 | 540.7 / 147.0 | 0 |
+| `make pnr UNIT=gdp_pnr_tables` (16 tiles as macros) | 13,796 | 3,482 | 38.1 | 3.5 | no clock gate | 0 |
 
 The worst setup path of each unit ends at a port, against the budget that the
 SDC gives it (the merger's `o_hdr_ready`, the decoder's `o_emitted_p2`, the
-framer's `o_beat_ready`). The block's area figure stays the one from
-`make synth`.
+framer's `o_beat_ready`, the program word `o_prog` of the tables). The block's
+area figure stays the one from `make synth`. The layouts of `gdp_pkt_pipe`, the
+crossbar at `lanes4` and the updater at `ip4sums0` have not finished yet (see
+`doc/known_issues.rst`).
 
 ## Gate-level checks
 
