@@ -126,7 +126,8 @@ at full size:
 
 Cells are counted after layout without fill and tap cells, and the area is the
 placed design area. Each row is one run of the `make pnr` command in its first
-column on the RTL of this repository:
+column, on the RTL before the width names and concurrent invariant checks,
+which Yosys proved equivalent to the current RTL:
 
 | Unit, size | Cells | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Clock gate enables, setup WC / hold BC (ps) | DRC |
 |---|---|---|---|---|---|---|
@@ -166,11 +167,15 @@ compiled with clang at `-O0` (`GLS_CXX` picks another compiler), because gcc
 | Smoke test on the netlist, seed 1 | 16 of 16 checks | `make gls GLS_CHECKS=top` |
 | Known-answer test on the netlist, seed 1 | 196 of 196 checks | `make gls GLS_CHECKS=top` |
 
-The netlist is the one of `make synth` whose figures are given above. The RTL
-has changed since only by the `GATHER_LANES` parameter of the crossbar, whose
-default keeps the full logic. An earlier netlist, before the framer held
-`o_m_tlast` and `o_m_tuser` low without a beat, failed the reset check with
-those two outputs unknown in every cycle (320 of 448).
+The netlist is the one of `make synth` whose figures are given above. Later RTL
+changes add the layout parameters `GATHER_LANES` and `IP4_SUMS`, whose defaults
+keep the full logic, and name widths and rewrite the invariant checks as
+concurrent assertions. Yosys equivalence checks (`equiv_make`, `equiv_simple`,
+`equiv_induct`, run by hand and not part of a make target) proved each of the
+last two changes equal to the RTL before it, with 27,390 of 27,390 and 115,151
+of 115,151 cells proven. An earlier netlist, before the framer held `o_m_tlast`
+and `o_m_tuser` low without a beat, failed the reset check with those two
+outputs unknown in every cycle (320 of 448).
 
 ## Building and testing
 
