@@ -195,7 +195,7 @@ tests on coverage builds, with the 90 % limits and the cover points),
 `make synth` (the OpenROAD flow's synthesis on asap7). `.ci/run` installs
 tshark and scapy and runs lint, elab, test, coverage, formal and mutants.
 `make pnr` and `make gls` stay outside CI. A run of `.ci/run` on a fresh
-clone took 1,543 s on the 8-core development machine with a layout running
+clone took 2,529 s on the 8-core development machine with two layouts running
 beside it.
 
 You need Verilator 5.052 with `verilator_coverage`, slang, Yosys with
