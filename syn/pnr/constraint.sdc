@@ -79,6 +79,12 @@ set xbar_take 1450
 set pipe_advance 1700
 set pipe_fire 1900
 
+# Idle chain, each unit's required time
+# The register file captures idle in its APB read data flop, not at its output, so the chain
+# has most of the cycle. Every stage keeps several hundred ps over its logic and wire.
+set unit_idle 1000
+set pipe_idle 2000
+
 switch $unit {
   gdp_valid_decoder {
     # Program table tile read (218 ps) and its wire
@@ -106,7 +112,7 @@ switch $unit {
     # Header beats feed the merger's join logic
     port_out {o_beat_valid o_beat*} $logic_in
     # Idle reaches the status register through the packet pipeline
-    port_out {o_idle} 1750
+    port_out {o_idle} $unit_idle
   }
   gdp_payload_merger {
     # Offset push is the PHV handshake, the offset comes from the block port
@@ -128,7 +134,7 @@ switch $unit {
     port_out {o_beat_valid} 750
     port_out {o_beat*} 2050
     # Idle reaches the status register through the packet pipeline
-    port_out {o_idle} 1750
+    port_out {o_idle} $unit_idle
   }
   gdp_out_framer {
     # MAX_LEN register in the APB register file
@@ -145,7 +151,7 @@ switch $unit {
     # Events follow the sink ready and feed the counters in the APB register file
     port_out {o_event*} 2000
     # Idle reaches the status register through the packet pipeline
-    port_out {o_idle} 1750
+    port_out {o_idle} $unit_idle
   }
   gdp_pnr_tables {
     # APB and the program index from the block ports
@@ -153,9 +159,10 @@ switch $unit {
     port_in {i_rst_n} $block_in
     # Table read and packet count on the PHV handshake
     port_in {i_rd_en i_pkt_in} [expr {$pipe_fire + 50}]
-    # Frame events from the framer, idle from the packet pipeline
+    # Frame events from the framer
     port_in {i_frame_event*} 2050
-    port_in {i_idle} 2000
+    # Idle from the packet pipeline passes the status read mux into the read data flop
+    port_in {i_idle} [expr {$pipe_idle + 50}]
     # APB response is a block output
     port_out {o_prdata* o_pready o_pslverr} $block_out
     # Settings feed the PHV ready, the valid bit lookup and the framer's cut logic
@@ -173,7 +180,7 @@ switch $unit {
     # Head take from the crossbar
     port_in {i_head_take} [expr {$xbar_take + 50}]
     # Idle flags of the crossbar, merger and framer
-    port_in {i_xbar_idle i_merger_idle i_framer_idle} 1800
+    port_in {i_xbar_idle i_merger_idle i_framer_idle} [expr {$unit_idle + 50}]
     # PHV ready is a block output
     port_out {o_phv_ready} $block_out
     # Handshake and advance along the ready chain
@@ -184,8 +191,8 @@ switch $unit {
     # Head stage feeds the crossbar, its control through a few gates
     port_out {o_head_valid o_head_phv*} $logic_in
     port_out {o_head_ctrl*} [expr {$flop_out + 50}]
-    # Idle feeds the status register
-    port_out {o_idle} 1950
+    # Idle feeds the status read mux in the register file
+    port_out {o_idle} $pipe_idle
   }
   gdp_field_updater {
     # Program table tile read (218 ps) and its wire
