@@ -21,7 +21,7 @@ COV_FLAGS ?=
 BIN_JOBS ?= 4
 COV_BUILD := $(BUILD)/cov
 
-.PHONY: all lint elab test unit-bins top-bin coverage synth formal pnr gls mutants clean
+.PHONY: all lint elab test unit-bins top-bin coverage synth formal pnr pnr-sta gls mutants clean
 
 all: lint elab test
 
@@ -113,6 +113,16 @@ pnr:
 	GDP_CORNERS_RPT=$(PNR_REPORTS)/6_corners.rpt GDP_PATHS_RPT=$(PNR_REPORTS)/6_corners_paths.rpt \
 	  $(PNR_FLOW) GUI_TIMING=1 open_final < syn/pnr/corners.tcl > $(PNR_WORK)/corners.log 2>&1
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE)
+
+# Time a laid-out unit again against the current constraints
+pnr-sta:
+	@echo "pnr-sta: $(UNIT) at $(UNIT_SIZE) size in $(PNR_WORK)"
+	@rm -f $(PNR_REPORTS)/6_sta.rpt $(PNR_REPORTS)/6_sta_paths.rpt
+	GDP_SDC=$(CURDIR)/syn/pnr/constraint.sdc \
+	  GDP_CORNERS_RPT=$(PNR_REPORTS)/6_sta.rpt GDP_PATHS_RPT=$(PNR_REPORTS)/6_sta_paths.rpt \
+	  $(PNR_FLOW) GUI_TIMING=1 open_final < syn/pnr/corners.tcl > $(PNR_WORK)/sta.log 2>&1
+	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE) \
+	  --corners 6_sta.rpt
 
 # Simulate a synthesized netlist at gate level
 GLS_NETLIST ?= $(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v

@@ -142,6 +142,7 @@ def main():
     parser.add_argument("--work", required=True, help="WORK_HOME of the layout run")
     parser.add_argument("--unit", required=True)
     parser.add_argument("--size", default="full")
+    parser.add_argument("--corners", default="6_corners.rpt", help="timing by corner report")
     options = parser.parse_args()
     reports = os.path.join(options.work, "reports", "asap7", options.unit, options.size)
     logs = os.path.join(options.work, "logs", "asap7", options.unit, options.size)
@@ -154,7 +155,7 @@ def main():
         area, utilization = final_area(os.path.join(logs, "6_report.log"))
         placed = final_cells(os.path.join(logs, "6_report.log"))
         drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
-        slacks, unrouted, gates, enables = corner_figures(os.path.join(reports, "6_corners.rpt"))
+        slacks, unrouted, gates, enables = corner_figures(os.path.join(reports, options.corners))
     except ReportError as error:
         print("pnr report: %s" % error)
         print("pnr report: FAIL")

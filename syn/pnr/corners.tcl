@@ -1,5 +1,13 @@
 # Per-corner timing of a routed unit
 
+# Read the current constraints again when asked, stop if they fail
+if {[info exists ::env(GDP_SDC)]} {
+  if {[catch {read_sdc $::env(GDP_SDC)} message]} {
+    puts "corners: $message"
+    exit 1
+  }
+}
+
 set report [open $::env(GDP_CORNERS_RPT) w]
 
 # Record the worst and total negative slack of each check at each corner

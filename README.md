@@ -143,6 +143,15 @@ area figure stays the one from `make synth`. The layouts of `gdp_pkt_pipe`, the
 crossbar at `lanes4` and the updater at `ip4sums0` have not finished yet (see
 `doc/known_issues.rst`).
 
+`make pnr-sta UNIT=<unit> UNIT_SIZE=<size>` times the final database of a unit
+that is already laid out against the current `syn/pnr/constraint.sdc`, at both
+corners, without running the flow again. It writes `6_sta.rpt` and
+`6_sta_paths.rpt` next to the flow's own reports and judges them with
+`syn/pnr_report.py`, so it fails in the same way as `make pnr`. Set `PNR_BUILD`
+to time a copy of the layout folder. After the idle budgets were split again,
+`make pnr-sta` gave the four units in the table the same worst slacks as
+`make pnr`, because no idle path is the worst path of a unit.
+
 ## Gate-level checks
 
 `make gls GLS_NETLIST=<netlist>` simulates the netlist of `make synth` with the
