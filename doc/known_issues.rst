@@ -20,18 +20,16 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        routed timing, hold at BC and DRC count, and the timing of the stage
        and crossbar gate enables after placement (review finding DR-10), are
        not measured
-   * - Packet pipeline layout short of its port budgets after clock tree synthesis
-     - The first run, with the SDC's clock tree delay of 350 ps for
-       ``gdp_pkt_pipe``, had -75 ps of setup slack at WC after clock tree
-       synthesis on the stage tap outputs (``o_phv_p2`` and the others),
-       because its gated tree is 483 ps deep. It was stopped, and the SDC now
-       carries 480 ps. The second run had -67.5 ps after clock tree
-       synthesis on one path only, ``i_xbar_idle`` to ``o_idle``, because the
-       SDC leaves 150 ps between the units' idle outputs (1,750 ps) and the
-       pipeline's idle output (1,950 ps) for an OR of three gates that needs
-       about 220 ps. The units' idle outputs come from flops a few gates deep,
-       so that budget can be split again without a change to the RTL. The
-       second run had not finished routing when this list was written
+   * - Packet pipeline timed after clock tree synthesis only
+     - The layout run of ``gdp_pkt_pipe`` had -67.5 ps of setup slack at WC
+       after clock tree synthesis on one path only, ``i_xbar_idle`` to
+       ``o_idle``, because the SDC left 150 ps for about 220 ps of logic.
+       The idle budgets are now split along the whole chain, which ends in
+       the APB read data flop of the register file. The same database, opened with
+       the flow's ``open_cts`` target and timed against the current SDC, has
+       732.5 ps on that path and 32.4 ps of worst setup slack at WC. Routed
+       timing is not measured, because the run ended with signal 9 in
+       detailed routing
    * - Crossbar layout congestion
      - The crossbar at ``UNIT_SIZE=lanes8`` and 40 % utilization was still
        removing global routing overflow after an hour and was stopped. The
