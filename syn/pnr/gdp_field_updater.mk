@@ -7,3 +7,6 @@ endif
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.50
+
+# Place the 4,577 pins one track apart, the default spacing leaves room for 4,188
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
