@@ -1,4 +1,4 @@
-// APB port proof observer
+// Register file under the APB master rules
 
 module gdp_apb_port_formal
   import gdp_pkg::*;
@@ -6,20 +6,32 @@ module gdp_apb_port_formal
     input logic i_clk,
     input logic i_rst_n,
 
-    // APB as the register file sees it
-    input logic                  i_psel,
-    input logic                  i_penable,
-    input logic                  i_pwrite,
-    input logic [APB_ADDR_W-1:0] i_paddr,
-    input logic [APB_DATA_W-1:0] i_pwdata,
-    input logic [           3:0] i_pstrb,
-    input logic                  i_pready,
+    // APB4
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
 
-    // Response registers of gdp_apb_regs
-    input logic i_pready_r,
-    input logic i_commit_write,
-    input logic i_readback_read,
-    input logic i_readback_load,
+    // Settings and program table
+    output logic                     o_enable,
+    output logic                     o_active_bank,
+    output logic                     o_rb_hold,
+    output logic                     o_rb_en,
+    output logic  [TABLE_ADDR_W-1:0] o_rb_addr,
+    input  prog_t                    i_rb_prog,
+    output logic                     o_wr_en,
+    output logic  [TABLE_ADDR_W-1:0] o_wr_addr,
+    output prog_t                    o_wr_prog,
+
+    // Events and status
+    input logic         i_pkt_in,
+    input frame_event_t i_frame_event,
+    input logic         i_idle,
 
     output logic o_started
 );
@@ -43,6 +55,13 @@ module gdp_apb_port_formal
   request_t request_r;
   logic     command_setup;
 
+  gdp_apb_regs u_dut (
+      .*,
+      .o_prdata    (),
+      .o_max_len   (),
+      .o_prog_valid()
+  );
+
   // Track the APB phases
   assign access  = i_psel & i_penable;
   assign request = '{write: i_pwrite, addr: i_paddr, data: i_pwdata, strobe: i_pstrb};
@@ -50,7 +69,7 @@ module gdp_apb_port_formal
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     setup_r   <= i_rst_n & i_psel & ~i_penable;
-    waiting_r <= i_rst_n & access & ~i_pready;
+    waiting_r <= i_rst_n & access & ~o_pready;
     request_r <= request;
   end
 
@@ -78,12 +97,14 @@ module gdp_apb_port_formal
 
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
-      a_wait_read : assert (!i_readback_read || !i_pready_r);
-      a_commit_ends : assert (!i_commit_write || i_pready_r);
-      a_readback_ends : assert (!i_readback_load || i_pready_r);
-      a_wait_cause : assert (i_pready_r || i_readback_read || (setup_r && command_setup));
-      a_setup_idle : assert (!setup_r || (!i_commit_write && !i_readback_read && !i_readback_load));
-      a_setup_ready : assert (!setup_r || i_pready_r == !command_setup);
+      a_wait_read : assert (!u_dut.readback_read_r || !u_dut.pready_r);
+      a_commit_ends : assert (!u_dut.commit_write_r || u_dut.pready_r);
+      a_readback_ends : assert (!u_dut.readback_load_r || u_dut.pready_r);
+      a_wait_cause : assert (u_dut.pready_r || u_dut.readback_read_r || (setup_r && command_setup));
+      a_setup_idle :
+      assert (!setup_r
+          || (!u_dut.commit_write_r && !u_dut.readback_read_r && !u_dut.readback_load_r));
+      a_setup_ready : assert (!setup_r || u_dut.pready_r == !command_setup);
     end
   end
 

@@ -20,104 +20,43 @@ module gdp_apb_regs_formal
 
   localparam logic [APB_ADDR_W-3:0] REG_READBACK = 10'h011;
 
-  logic                                    started;
-  logic  [      SLOT_W-1:0]                slot_r;
+  logic                     o_started;
+  logic  [      SLOT_W-1:0] slot_r;
 
-  logic  [  APB_DATA_W-1:0]                prdata;
-  logic                                    pready;
-  logic                                    pslverr;
-  logic                                    enable;
-  logic  [   MAX_LEN_W-1:0]                max_len;
-  logic                                    active_bank;
-  logic  [   NUM_BANKS-1:0][NUM_PROGS-1:0] prog_valid;
-  logic                                    rb_hold;
-  logic                                    rb_en;
-  logic  [TABLE_ADDR_W-1:0]                rb_addr;
-  logic                                    wr_en;
-  logic  [TABLE_ADDR_W-1:0]                wr_addr;
-  prog_t                                   wr_prog;
+  logic                     o_pready;
+  logic                     o_pslverr;
+  logic                     o_active_bank;
+  logic                     o_wr_en;
+  logic  [TABLE_ADDR_W-1:0] o_wr_addr;
+  prog_t                    o_wr_prog;
 
-  logic  [             1:0]                wait_count;
-  logic                                    bank;
-  logic                                    swap;
-  logic                                    commit_end;
-  logic                                    rules_ok;
-  logic                                    slot_ok;
-  logic                                    policy_ok;
-  logic                                    word_ok;
-  logic                                    access;
+  logic  [             1:0] o_wait;
+  logic                     o_bank;
+  logic                     o_swap;
+  logic                     o_commit_end;
+  logic                     o_rules_ok;
+  logic                     o_slot_ok;
+  logic                     o_policy_ok;
+  logic                     o_word_ok;
+  logic                     access;
 
-  gdp_apb_regs u_dut (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_psel       (i_psel),
-      .i_penable    (i_penable),
-      .i_pwrite     (i_pwrite),
-      .i_paddr      (i_paddr),
-      .i_pwdata     (i_pwdata),
-      .i_pstrb      (i_pstrb),
-      .i_pprot      (i_pprot),
-      .o_prdata     (prdata),
-      .o_pready     (pready),
-      .o_pslverr    (pslverr),
-      .o_enable     (enable),
-      .o_max_len    (max_len),
-      .o_active_bank(active_bank),
-      .o_prog_valid (prog_valid),
-      .o_rb_hold    (rb_hold),
-      .o_rb_en      (rb_en),
-      .o_rb_addr    (rb_addr),
-      .i_rb_prog    (i_rb_prog),
-      .o_wr_en      (wr_en),
-      .o_wr_addr    (wr_addr),
-      .o_wr_prog    (wr_prog),
-      .i_pkt_in     (i_pkt_in),
-      .i_frame_event(i_frame_event),
-      .i_idle       (i_idle)
+  // Run the register file under the APB master rules
+  gdp_apb_port_formal u_port (
+      .*,
+      .o_enable (),
+      .o_rb_hold(),
+      .o_rb_en  (),
+      .o_rb_addr()
   );
 
   gdp_apb_regs_track u_track (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_psel        (i_psel),
-      .i_penable     (i_penable),
-      .i_pwrite      (i_pwrite),
-      .i_paddr       (i_paddr),
-      .i_pwdata      (i_pwdata),
-      .i_pstrb       (i_pstrb),
-      .i_pready      (pready),
-      .i_pslverr     (pslverr),
-      .i_rb_prog     (i_rb_prog),
+      .*,
+      .i_pready      (o_pready),
+      .i_pslverr     (o_pslverr),
       .i_slot        (slot_r),
-      .i_stage_slot  (u_dut.stage_slot_r[slot_r]),
-      .i_stage_policy(u_dut.stage_policy_r),
-      .i_wr_prog     (wr_prog),
-      .o_wait        (wait_count),
-      .o_bank        (bank),
-      .o_swap        (swap),
-      .o_commit_end  (commit_end),
-      .o_rules_ok    (rules_ok),
-      .o_slot_ok     (slot_ok),
-      .o_policy_ok   (policy_ok),
-      .o_word_ok     (word_ok)
-  );
-
-  // Hold the master to the APB rules and check the response lemmas
-  gdp_apb_port_formal u_port (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_psel         (i_psel),
-      .i_penable      (i_penable),
-      .i_pwrite       (i_pwrite),
-      .i_paddr        (i_paddr),
-      .i_pwdata       (i_pwdata),
-      .i_pstrb        (i_pstrb),
-      .i_pready       (pready),
-      .i_pready_r     (u_dut.pready_r),
-      .i_commit_write (u_dut.commit_write_r),
-      .i_readback_read(u_dut.readback_read_r),
-      .i_readback_load(u_dut.readback_load_r),
-      .o_started      (started)
+      .i_stage_slot  (u_port.u_dut.stage_slot_r[slot_r]),
+      .i_stage_policy(u_port.u_dut.stage_policy_r),
+      .i_wr_prog     (o_wr_prog)
   );
 
   // Follow one staged slot, the same in every cycle
@@ -129,23 +68,23 @@ module gdp_apb_regs_formal
 
   // Check the properties
   always_ff @(posedge i_clk) begin
-    if (started && i_rst_n) begin
-      a_ready_bound : assert (!(access && !pready && wait_count == 2'd2));
-      a_bank_model : assert (active_bank == bank);
-      a_write_shadow : assert (!wr_en || wr_addr[TABLE_ADDR_W-1] == !bank);
+    if (o_started && i_rst_n) begin
+      a_ready_bound : assert (!(access && !o_pready && o_wait == 2'd2));
+      a_bank_model : assert (o_active_bank == o_bank);
+      a_write_shadow : assert (!o_wr_en || o_wr_addr[TABLE_ADDR_W-1] == !o_bank);
       a_write_commit :
-      assert (!wr_en || (commit_end && pready && !pslverr
-          && wr_addr[PROG_IDX_W-1:0] == i_pwdata[PROG_IDX_W-1:0]));
-      a_write_rules : assert (!wr_en || rules_ok);
-      a_write_word : assert (!wr_en || word_ok);
+      assert (!o_wr_en || (o_commit_end && o_pready && !o_pslverr
+          && o_wr_addr[PROG_IDX_W-1:0] == i_pwdata[PROG_IDX_W-1:0]));
+      a_write_rules : assert (!o_wr_en || o_rules_ok);
+      a_write_word : assert (!o_wr_en || o_word_ok);
     end
   end
 
   // Induction lemmas on the staging buffer
   always_ff @(posedge i_clk) begin
-    if (started && i_rst_n) begin
-      a_staged_slot : assert (slot_ok);
-      a_staged_policy : assert (policy_ok);
+    if (o_started && i_rst_n) begin
+      a_staged_slot : assert (o_slot_ok);
+      a_staged_policy : assert (o_policy_ok);
     end
   end
 
@@ -159,7 +98,7 @@ module gdp_apb_regs_formal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       transfer_r <= '0;
-    end else if (access && pready && !transfer_r[SLOT_W]) begin
+    end else if (access && o_pready && !transfer_r[SLOT_W]) begin
       transfer_r <= transfer_r + 1'b1;
     end
   end
@@ -179,18 +118,18 @@ module gdp_apb_regs_formal
 
   // Reach a passed COMMIT that writes the table
   always_ff @(posedge i_clk) begin
-    if (started && i_rst_n) begin
-      c_commit_written : cover (commit_end && pready && !pslverr && wr_en);
+    if (o_started && i_rst_n) begin
+      c_commit_written : cover (o_commit_end && o_pready && !o_pslverr && o_wr_en);
     end
   end
 `else
   // Reach a refused COMMIT, a READBACK to its end and a second SWAP
   always_ff @(posedge i_clk) begin
-    if (started && i_rst_n) begin
-      c_commit_refused : cover (commit_end && pready && pslverr);
+    if (o_started && i_rst_n) begin
+      c_commit_refused : cover (o_commit_end && o_pready && o_pslverr);
       c_readback_end :
-      cover (access && i_paddr[APB_ADDR_W-1:2] == REG_READBACK && pready && wait_count == 2'd2);
-      c_second_swap : cover (swap && bank);
+      cover (access && i_paddr[APB_ADDR_W-1:2] == REG_READBACK && o_pready && o_wait == 2'd2);
+      c_second_swap : cover (o_swap && o_bank);
     end
   end
 `endif

@@ -18,59 +18,33 @@ module gdp_hdr_xbar_formal
   logic                       head_wait_r;
   logic      [ HDR_LEN_W-1:0] head_len_r;
   pkt_ctrl_t                  head_ctrl_r;
-  logic                       head_take;
-  logic                       beat_valid;
-  hdr_beat_t                  beat;
-  logic                       idle;
-  logic      [           1:0] open;
-  logic                       watching;
-  logic      [           1:0] ahead;
-  logic      [HDR_BEAT_W-1:0] index;
-  logic      [HDR_BEAT_W-1:0] beats;
-  pkt_ctrl_t                  watch_ctrl;
-  logic                       beat_wait;
-  hdr_beat_t                  wait_beat;
+  logic                       o_head_take;
+  logic                       o_beat_valid;
+  hdr_beat_t                  o_beat;
+  logic                       o_idle;
+  logic      [           1:0] o_open;
+  logic                       o_watching;
+  logic      [           1:0] o_ahead;
+  logic      [HDR_BEAT_W-1:0] o_index;
+  logic      [HDR_BEAT_W-1:0] o_beats;
+  pkt_ctrl_t                  o_watch_ctrl;
+  logic                       o_beat_wait;
+  hdr_beat_t                  o_wait_beat;
   logic                       watched_beat;
 
-  gdp_hdr_xbar u_dut (
-      .i_clk        (i_clk),
-      .i_test_enable(i_test_enable),
-      .i_rst_n      (i_rst_n),
-      .i_head_valid (i_head_valid),
-      .i_head_phv   (i_head_phv),
-      .i_head_map   (i_head_map),
-      .i_head_ctrl  (i_head_ctrl),
-      .o_head_take  (head_take),
-      .o_beat_valid (beat_valid),
-      .o_beat       (beat),
-      .i_beat_ready (i_beat_ready),
-      .o_idle       (idle)
-  );
+  gdp_hdr_xbar u_dut (.*);
 
   gdp_hdr_xbar_track u_track (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_head_valid(i_head_valid),
+      .*,
       .i_head_len  (i_head_map.hdr_len),
-      .i_head_ctrl (i_head_ctrl),
-      .i_head_take (head_take),
-      .i_beat_valid(beat_valid),
-      .i_beat      (beat),
-      .i_beat_ready(i_beat_ready),
-      .i_pick      (i_pick),
-      .o_open      (open),
-      .o_watching  (watching),
-      .o_ahead     (ahead),
-      .o_index     (index),
-      .o_beats     (beats),
-      .o_watch_ctrl(watch_ctrl),
-      .o_beat_wait (beat_wait),
-      .o_wait_beat (wait_beat)
+      .i_head_take (o_head_take),
+      .i_beat_valid(o_beat_valid),
+      .i_beat      (o_beat)
   );
 
   always_ff @(posedge i_clk) begin
     started_r   <= 1'b1;
-    head_wait_r <= i_rst_n & i_head_valid & ~head_take;
+    head_wait_r <= i_rst_n & i_head_valid & ~o_head_take;
     head_len_r  <= i_head_map.hdr_len;
     head_ctrl_r <= i_head_ctrl;
   end
@@ -91,29 +65,29 @@ module gdp_hdr_xbar_formal
     end
   end
 
-  assign watched_beat = beat_valid && watching && ahead == '0;
+  assign watched_beat = o_beat_valid && o_watching && o_ahead == '0;
 
   // Check the properties
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
-      a_take_with_head : assert (!head_take || i_head_valid);
-      a_open_range : assert (open <= 2'd2);
-      a_last_after_take : assert (!(beat_valid && i_beat_ready && beat.last) || open != '0);
-      a_first_beat : assert (!watched_beat || beat.first == (index == '0));
-      a_last_beat : assert (!watched_beat || beat.last == (index == beats - 1'b1));
-      a_beat_ctrl : assert (!watched_beat || beat.ctrl == watch_ctrl);
+      a_take_with_head : assert (!o_head_take || i_head_valid);
+      a_open_range : assert (o_open <= 2'd2);
+      a_last_after_take : assert (!(o_beat_valid && i_beat_ready && o_beat.last) || o_open != '0);
+      a_first_beat : assert (!watched_beat || o_beat.first == (o_index == '0));
+      a_last_beat : assert (!watched_beat || o_beat.last == (o_index == o_beats - 1'b1));
+      a_beat_ctrl : assert (!watched_beat || o_beat.ctrl == o_watch_ctrl);
       a_beat_held :
-      assert (!beat_wait || (beat_valid && beat.first == wait_beat.first
-          && beat.last == wait_beat.last && beat.ctrl == wait_beat.ctrl));
+      assert (!o_beat_wait || (o_beat_valid && o_beat.first == o_wait_beat.first
+          && o_beat.last == o_wait_beat.last && o_beat.ctrl == o_wait_beat.ctrl));
     end
   end
 
   // Reach a full three-beat header, a held beat and two heads in flight
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
-      c_three_beats : cover (watched_beat && i_beat_ready && beat.last && index == 2'd2);
-      c_held_last : cover (watched_beat && beat_wait && beat.last);
-      c_two_open : cover (open == 2'd2 && head_take);
+      c_three_beats : cover (watched_beat && i_beat_ready && o_beat.last && o_index == 2'd2);
+      c_held_last : cover (watched_beat && o_beat_wait && o_beat.last);
+      c_two_open : cover (o_open == 2'd2 && o_head_take);
     end
   end
 
