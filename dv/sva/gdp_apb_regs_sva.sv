@@ -44,40 +44,25 @@ module gdp_apb_regs_sva
 
   // Follow every staged slot
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
-    logic [1:0] wait_slot;
-    logic       bank_slot;
-    logic       commit_end_slot;
+    logic [1:0] o_wait;
+    logic       o_bank;
+    logic       o_commit_end;
 
     gdp_apb_regs_track u_track (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_psel        (i_psel),
-        .i_penable     (i_penable),
-        .i_pwrite      (i_pwrite),
-        .i_paddr       (i_paddr),
-        .i_pwdata      (i_pwdata),
-        .i_pstrb       (i_pstrb),
-        .i_pready      (i_pready),
-        .i_pslverr     (i_pslverr),
-        .i_rb_prog     (i_rb_prog),
-        .i_slot        (SLOT_W'(s)),
-        .i_stage_slot  (i_stage_slot[s]),
-        .i_stage_policy(i_stage_policy),
-        .i_wr_prog     (i_wr_prog),
-        .o_wait        (wait_slot),
-        .o_bank        (bank_slot),
-        .o_swap        (),
-        .o_commit_end  (commit_end_slot),
-        .o_rules_ok    (rules_ok[s]),
-        .o_slot_ok     (slot_ok[s]),
-        .o_policy_ok   (policy_ok[s]),
-        .o_word_ok     (word_ok[s])
+        .*,
+        .i_slot      (SLOT_W'(s)),
+        .i_stage_slot(i_stage_slot[s]),
+        .o_swap      (),
+        .o_rules_ok  (rules_ok[s]),
+        .o_slot_ok   (slot_ok[s]),
+        .o_policy_ok (policy_ok[s]),
+        .o_word_ok   (word_ok[s])
     );
 
     if (s == 0) begin : g_first
-      assign wait_count = wait_slot;
-      assign bank = bank_slot;
-      assign commit_end = commit_end_slot;
+      assign wait_count = o_wait;
+      assign bank = o_bank;
+      assign commit_end = o_commit_end;
     end
   end
 
@@ -132,18 +117,10 @@ module gdp_apb_regs_sva
 endmodule
 
 bind gdp_apb_regs gdp_apb_regs_sva u_apb_regs_sva (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_psel         (i_psel),
-    .i_penable      (i_penable),
-    .i_pwrite       (i_pwrite),
-    .i_paddr        (i_paddr),
-    .i_pwdata       (i_pwdata),
-    .i_pstrb        (i_pstrb),
+    .*,
     .i_pready       (o_pready),
     .i_pslverr      (o_pslverr),
     .i_active_bank  (o_active_bank),
-    .i_rb_prog      (i_rb_prog),
     .i_wr_en        (o_wr_en),
     .i_wr_addr      (o_wr_addr),
     .i_wr_prog      (o_wr_prog),

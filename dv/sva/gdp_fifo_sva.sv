@@ -24,53 +24,42 @@ module gdp_fifo_sva #(
 
   localparam logic [LEVEL_W-1:0] FULL_LEVEL = LEVEL_W'(DEPTH);
 
-  logic [LEVEL_W-1:0] count;
-  logic               watching;
-  logic [  WIDTH-1:0] watch_data;
-  logic [LEVEL_W-1:0] ahead;
-  logic [ ADDR_W-1:0] tail_addr;
-  logic [ ADDR_W-1:0] watch_addr;
+  logic [LEVEL_W-1:0] o_count;
+  logic               o_watching;
+  logic [  WIDTH-1:0] o_watch_data;
+  logic [LEVEL_W-1:0] o_ahead;
+  logic [ ADDR_W-1:0] o_tail_addr;
+  logic [ ADDR_W-1:0] o_watch_addr;
 
   // Watch the next entry pushed whenever none is watched
   gdp_fifo_track #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_track (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (i_push),
-      .i_data      (i_data),
-      .i_pop       (i_pop),
-      .i_pick      (1'b1),
-      .i_rd_addr   (i_rd_addr),
-      .o_count     (count),
-      .o_watching  (watching),
-      .o_watch_data(watch_data),
-      .o_ahead     (ahead),
-      .o_tail_addr (tail_addr),
-      .o_watch_addr(watch_addr)
+      .*,
+      .i_pick(1'b1)
   );
 
   // Check the properties
   a_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_level == count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_level == o_count);
   a_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_empty == (count == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_empty == (o_count == '0));
   a_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_full == (count == FULL_LEVEL));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_full == (o_count == FULL_LEVEL));
   a_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop && watching && ahead == '0 |-> i_data_out == watch_data);
+      i_pop && o_watching && o_ahead == '0 |-> i_data_out == o_watch_data);
 
   // Check the induction lemmas
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count <= FULL_LEVEL);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count <= FULL_LEVEL);
   a_ahead_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) watching |-> ahead < count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_watching |-> o_ahead < o_count);
   a_write_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_addr == tail_addr);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_addr == o_tail_addr);
   a_watch_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) watching |-> i_mem[watch_addr] == watch_data);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_watching |-> i_mem[o_watch_addr] == o_watch_data);
 
 endmodule
 
@@ -78,11 +67,7 @@ bind gdp_fifo gdp_fifo_sva #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_fifo_sva (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_push    (i_push),
-    .i_data    (i_data),
-    .i_pop     (i_pop),
+    .*,
     .i_data_out(o_data),
     .i_empty   (o_empty),
     .i_full    (o_full),

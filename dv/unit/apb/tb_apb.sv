@@ -9,32 +9,32 @@ module tb_apb;
   localparam int MAX_WAIT = 8;
 
   // DUT ports
-  logic                                clk;
-  logic                                rst_n;
-  logic                                psel;
-  logic                                penable;
-  logic                                pwrite;
-  logic [APB_ADDR_W-1:0]               paddr;
-  logic [APB_DATA_W-1:0]               pwdata;
-  logic [3:0]                          pstrb;
-  logic [2:0]                          pprot;
-  logic [APB_DATA_W-1:0]               prdata;
-  logic                                pready;
-  logic                                pslverr;
-  logic                                enable;
-  logic [MAX_LEN_W-1:0]                max_len;
-  logic                                active_bank;
-  logic [NUM_BANKS-1:0][NUM_PROGS-1:0] prog_valid;
-  logic                                rb_hold;
-  logic                                rb_en;
-  logic [TABLE_ADDR_W-1:0]             rb_addr;
-  prog_t                               rb_prog;
-  logic                                wr_en;
-  logic [TABLE_ADDR_W-1:0]             wr_addr;
-  prog_t                               wr_prog;
-  logic                                pkt_in;
-  frame_event_t                        frame_event;
-  logic                                idle;
+  logic                                i_clk;
+  logic                                i_rst_n;
+  logic                                i_psel;
+  logic                                i_penable;
+  logic                                i_pwrite;
+  logic [APB_ADDR_W-1:0]               i_paddr;
+  logic [APB_DATA_W-1:0]               i_pwdata;
+  logic [3:0]                          i_pstrb;
+  logic [2:0]                          i_pprot;
+  logic [APB_DATA_W-1:0]               o_prdata;
+  logic                                o_pready;
+  logic                                o_pslverr;
+  logic                                o_enable;
+  logic [MAX_LEN_W-1:0]                o_max_len;
+  logic                                o_active_bank;
+  logic [NUM_BANKS-1:0][NUM_PROGS-1:0] o_prog_valid;
+  logic                                o_rb_hold;
+  logic                                o_rb_en;
+  logic [TABLE_ADDR_W-1:0]             o_rb_addr;
+  prog_t                               i_rb_prog;
+  logic                                o_wr_en;
+  logic [TABLE_ADDR_W-1:0]             o_wr_addr;
+  prog_t                               o_wr_prog;
+  logic                                i_pkt_in;
+  frame_event_t                        i_frame_event;
+  logic                                i_idle;
 
   // Table model and bookkeeping
   prog_t                               table_entry [TABLE_DEPTH];
@@ -54,39 +54,12 @@ module tb_apb;
   logic                                trace_rb_hold [1:MAX_WAIT];
   logic [TABLE_ADDR_W-1:0]             trace_rb_addr [1:MAX_WAIT];
 
-  gdp_apb_regs u_dut (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_psel        (psel),
-    .i_penable     (penable),
-    .i_pwrite      (pwrite),
-    .i_paddr       (paddr),
-    .i_pwdata      (pwdata),
-    .i_pstrb       (pstrb),
-    .i_pprot       (pprot),
-    .o_prdata      (prdata),
-    .o_pready      (pready),
-    .o_pslverr     (pslverr),
-    .o_enable      (enable),
-    .o_max_len     (max_len),
-    .o_active_bank (active_bank),
-    .o_prog_valid  (prog_valid),
-    .o_rb_hold     (rb_hold),
-    .o_rb_en       (rb_en),
-    .o_rb_addr     (rb_addr),
-    .i_rb_prog     (rb_prog),
-    .o_wr_en       (wr_en),
-    .o_wr_addr     (wr_addr),
-    .o_wr_prog     (wr_prog),
-    .i_pkt_in      (pkt_in),
-    .i_frame_event (frame_event),
-    .i_idle        (idle)
-  );
+  gdp_apb_regs u_dut (.*);
 
   // Clock at 320 MHz
   initial begin
-    clk = 1'b0;
-    forever #1.5625ns clk = ~clk;
+    i_clk = 1'b0;
+    forever #1.5625ns i_clk = ~i_clk;
   end
 
   function automatic prog_t random_prog();
@@ -98,20 +71,20 @@ module tb_apb;
   endfunction
 
   // Model the array: registered read, garbage when not read
-  always @(posedge clk) begin
-    if (wr_en) begin
-      table_entry[wr_addr] <= wr_prog;
+  always @(posedge i_clk) begin
+    if (o_wr_en) begin
+      table_entry[o_wr_addr] <= o_wr_prog;
     end
-    rb_prog <= rb_en ? table_entry[rb_addr] : random_prog();
+    i_rb_prog <= o_rb_en ? table_entry[o_rb_addr] : random_prog();
   end
 
   // Count table port cycles and idle bus cycles, and watch reset
-  always @(posedge clk) begin
-    if (rst_n && !psel) idle_cycles++;
-    if (wr_en) write_cycles++;
-    if (rb_en && rst_n) read_cycles++;
-    if (!rst_n && wr_en) begin
-      $display("  FAIL table written in a reset cycle, address %0d", wr_addr);
+  always @(posedge i_clk) begin
+    if (i_rst_n && !i_psel) idle_cycles++;
+    if (o_wr_en) write_cycles++;
+    if (o_rb_en && i_rst_n) read_cycles++;
+    if (!i_rst_n && o_wr_en) begin
+      $display("  FAIL table written in a reset cycle, address %0d", o_wr_addr);
       failed++;
     end
   end
@@ -137,22 +110,22 @@ module tb_apb;
                               input bit event_in_setup = 1'b0);
     bit done;
 
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = wdata;
-    pstrb = write ? strobe : 4'h0;
-    pprot = 3'($urandom);
+    i_psel = 1'b1;
+    i_penable = 1'b0;
+    i_pwrite = write;
+    i_paddr = addr;
+    i_pwdata = wdata;
+    i_pstrb = write ? strobe : 4'h0;
+    i_pprot = 3'($urandom);
     if (event_in_setup) begin
-      pkt_in = event_pkt_in;
-      frame_event = event_frame;
+      i_pkt_in = event_pkt_in;
+      i_frame_event = event_frame;
     end
-    @(negedge clk);
+    @(negedge i_clk);
 
-    penable = 1'b1;
-    pkt_in = event_in_setup ? 1'b0 : event_pkt_in;
-    frame_event = event_in_setup ? '0 : event_frame;
+    i_penable = 1'b1;
+    i_pkt_in = event_in_setup ? 1'b0 : event_pkt_in;
+    i_frame_event = event_in_setup ? '0 : event_frame;
     cycles = 0;
     done = 1'b0;
     rdata = 'x;
@@ -160,26 +133,26 @@ module tb_apb;
     while (!done && cycles < MAX_WAIT) begin
       #1ns;
       cycles++;
-      trace_pready[cycles] = pready;
-      trace_wr_en[cycles] = wr_en;
-      trace_wr_addr[cycles] = wr_addr;
-      trace_wr_prog[cycles] = wr_prog;
-      trace_rb_en[cycles] = rb_en;
-      trace_rb_hold[cycles] = rb_hold;
-      trace_rb_addr[cycles] = rb_addr;
-      if (pready) begin
+      trace_pready[cycles] = o_pready;
+      trace_wr_en[cycles] = o_wr_en;
+      trace_wr_addr[cycles] = o_wr_addr;
+      trace_wr_prog[cycles] = o_wr_prog;
+      trace_rb_en[cycles] = o_rb_en;
+      trace_rb_hold[cycles] = o_rb_hold;
+      trace_rb_addr[cycles] = o_rb_addr;
+      if (o_pready) begin
         done = 1'b1;
-        rdata = prdata;
-        error = pslverr;
+        rdata = o_prdata;
+        error = o_pslverr;
       end
-      @(negedge clk);
-      pkt_in = 1'b0;
-      frame_event = '0;
+      @(negedge i_clk);
+      i_pkt_in = 1'b0;
+      i_frame_event = '0;
     end
 
-    psel = 1'b0;
-    penable = 1'b0;
-    pwdata = 32'($urandom);
+    i_psel = 1'b0;
+    i_penable = 1'b0;
+    i_pwdata = 32'($urandom);
   endtask
 
   // Run a transfer and compare it with the model. A read returns the registers
@@ -229,10 +202,10 @@ module tb_apb;
 
   // Compare the settings outputs with the model
   task automatic check_outputs(input string label);
-    check(enable === model.enable && max_len === model.max_len
-          && active_bank === model.active_bank && prog_valid === model.prog_valid,
+    check(o_enable === model.enable && o_max_len === model.max_len
+          && o_active_bank === model.active_bank && o_prog_valid === model.prog_valid,
           $sformatf("%s: outputs enable %0b max_len %0d bank %0b valid 0x%08h, expected %0b %0d %0b 0x%08h",
-                    label, enable, max_len, active_bank, prog_valid, model.enable, model.max_len,
+                    label, o_enable, o_max_len, o_active_bank, o_prog_valid, model.enable, model.max_len,
                     model.active_bank, model.prog_valid));
   endtask
 
@@ -261,13 +234,13 @@ module tb_apb;
   endtask
 
   task automatic apply_reset(input int cycles);
-    rst_n = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pkt_in = 1'b0;
-    frame_event = '0;
-    repeat (cycles) @(negedge clk);
-    rst_n = 1'b1;
+    i_rst_n = 1'b0;
+    i_psel = 1'b0;
+    i_penable = 1'b0;
+    i_pkt_in = 1'b0;
+    i_frame_event = '0;
+    repeat (cycles) @(negedge i_clk);
+    i_rst_n = 1'b1;
     model.reset();
   endtask
 
@@ -284,12 +257,12 @@ module tb_apb;
   endtask
 
   task automatic pulse_events(input bit event_pkt_in, input frame_event_t event_frame);
-    pkt_in = event_pkt_in;
-    frame_event = event_frame;
+    i_pkt_in = event_pkt_in;
+    i_frame_event = event_frame;
     model.count(event_pkt_in, event_frame);
-    @(negedge clk);
-    pkt_in = 1'b0;
-    frame_event = '0;
+    @(negedge i_clk);
+    i_pkt_in = 1'b0;
+    i_frame_event = '0;
   endtask
 
   function automatic frame_event_t random_frame_event();
@@ -451,10 +424,10 @@ module tb_apb;
       apb_check(1'b1, read_only[r], 32'h0000_0000, 4'hF, "RO write");
       read_reg(read_only[r], "RO after write");
     end
-    idle = 1'b0;
+    i_idle = 1'b0;
     model.idle = 1'b0;
     read_reg(ADDR_STATUS, "STATUS busy");
-    idle = 1'b1;
+    i_idle = 1'b1;
     model.idle = 1'b1;
     read_reg(ADDR_STATUS, "STATUS idle");
 
@@ -767,7 +740,7 @@ module tb_apb;
             "commit_timing: written word differs from the staged program");
       check(table_entry[expected.table_addr] === to_prog_word(candidate),
             "commit_timing: table entry differs from the staged program");
-      check(rb_en === 1'b0 && rb_hold === 1'b0, "commit_timing: readback port used");
+      check(o_rb_en === 1'b0 && o_rb_hold === 1'b0, "commit_timing: readback port used");
       read_reg(ADDR_PROG_VALID, "commit_timing");
       check_outputs("commit_timing");
       write_reg(ADDR_SWAP, 32'h1, "commit_timing swap");
@@ -997,30 +970,30 @@ module tb_apb;
   task automatic reset_during_command(input logic [11:0] addr, input int prog, input int stop_cycle,
                                       input string label);
     int writes;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = addr;
-    pwdata = 32'(prog);
-    pstrb = 4'hF;
-    @(negedge clk);
-    penable = 1'b1;
+    i_psel = 1'b1;
+    i_penable = 1'b0;
+    i_pwrite = 1'b1;
+    i_paddr = addr;
+    i_pwdata = 32'(prog);
+    i_pstrb = 4'hF;
+    @(negedge i_clk);
+    i_penable = 1'b1;
     for (int cycle = 1; cycle < stop_cycle; cycle++) begin
       #1ns;
-      check(pready === 1'b0, $sformatf("%s: pready high in access cycle %0d", label, cycle));
-      @(negedge clk);
+      check(o_pready === 1'b0, $sformatf("%s: pready high in access cycle %0d", label, cycle));
+      @(negedge i_clk);
     end
     writes = write_cycles;
 
     // Reset arrives while the transfer is still selected
-    rst_n = 1'b0;
+    i_rst_n = 1'b0;
     #1ns;
-    check(wr_en === 1'b0, $sformatf("%s: table write enable high in reset", label));
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    repeat (2) @(negedge clk);
-    rst_n = 1'b1;
+    check(o_wr_en === 1'b0, $sformatf("%s: table write enable high in reset", label));
+    @(negedge i_clk);
+    i_psel = 1'b0;
+    i_penable = 1'b0;
+    repeat (2) @(negedge i_clk);
+    i_rst_n = 1'b1;
     model.reset();
     check(write_cycles == writes, $sformatf("%s: table written", label));
 
@@ -1115,7 +1088,7 @@ module tb_apb;
         pulse_events(1'($urandom), random_frame_event());
       end
       back_to_back = 1'($urandom);
-      if (!back_to_back) @(negedge clk);
+      if (!back_to_back) @(negedge i_clk);
       if (i % 1000 == 999) begin
         $display("test random: %0d operations, %0d commits, %0d readbacks", i + 1, model.commits,
                  model.readbacks);
@@ -1251,18 +1224,18 @@ module tb_apb;
     write_cycles = 0;
     read_cycles = 0;
     idle_cycles = 0;
-    rst_n = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
-    pkt_in = 1'b0;
-    frame_event = '0;
-    idle = 1'b1;
-    @(negedge clk);
+    i_rst_n = 1'b0;
+    i_psel = 1'b0;
+    i_penable = 1'b0;
+    i_pwrite = 1'b0;
+    i_paddr = '0;
+    i_pwdata = '0;
+    i_pstrb = '0;
+    i_pprot = '0;
+    i_pkt_in = 1'b0;
+    i_frame_event = '0;
+    i_idle = 1'b1;
+    @(negedge i_clk);
     for (int entry = 0; entry < TABLE_DEPTH; entry++) begin
       table_entry[entry] = random_prog();
     end
