@@ -499,8 +499,9 @@ array. ``apb_commit`` and ``table_bank`` also tie the registered response of
 ``gdp_apb_regs`` (``pready_r``, ``commit_write_r``, ``readback_read_r`` and
 ``readback_load_r``) to the phase of the access, because without that an
 induction step can start in a plain access with ``o_pready`` low. These
-response lemmas and the APB master assumptions are written once, in the
-observer ``formal/gdp_apb_port_formal.sv``, which both harnesses instantiate.
+response lemmas, the APB master assumptions and the register file instance
+are written once, in ``formal/gdp_apb_port_formal.sv``, which both harnesses
+instantiate.
 Each lemma is an assertion that is proved with the rest.
 
 Every property also stands as a concurrent assertion in a bind file under
