@@ -127,8 +127,10 @@ module gdp_pkt_pipe
     o_head_ctrl.hdr_len = i_head_hdr_len;
     o_head_ctrl.offset = meta_r[HEAD_STAGE].offset;
     o_head_ctrl.err.hdr_over = i_head_hdr_over;
-    o_head_ctrl.err.udp_zero = udp_zero_r;
-    o_head_ctrl.err.len_wrap = len_wrap_r;
+    // Keep the updater's causes only with a valid program, because without one the updater
+    // reads a table entry that may never have been written
+    o_head_ctrl.err.udp_zero = udp_zero_r & prog_ok_r[HEAD_STAGE];
+    o_head_ctrl.err.len_wrap = len_wrap_r & prog_ok_r[HEAD_STAGE];
     o_head_ctrl.err.no_prog = ~prog_ok_r[HEAD_STAGE];
   end
 
