@@ -21,7 +21,7 @@ COV_FLAGS ?=
 BIN_JOBS ?= 4
 COV_BUILD := $(BUILD)/cov
 
-.PHONY: all lint elab test unit-bins top-bin coverage synth formal pnr gls mutants clean
+.PHONY: all lint elab test unit-bins top-bin coverage synth formal pnr gls xstate mutants clean
 
 all: lint elab test
 
@@ -127,6 +127,12 @@ gls:
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --jobs $(GLS_JOBS) \
 	  --checks $(GLS_CHECKS) $(if $(GLS_EXTRA),--extra $(GLS_EXTRA)) \
 	  $(if $(GLS_CXX),--cxx $(GLS_CXX))
+
+# Simulate the RTL in four states from X
+XSTATE_BUILD ?= $(BUILD)-xstate
+
+xstate:
+	$(PYTHON) dv/xstate/run_xstate.py --build $(XSTATE_BUILD)
 
 # Run the planted faults
 mutants:
