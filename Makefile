@@ -118,7 +118,7 @@ pnr:
 GLS_NETLIST ?= $(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v
 GLS_BUILD ?= build-gls
 GLS_EXTRA ?=
-GLS_CHECKS ?= reset top
+GLS_CHECKS ?= reset xstate top
 GLS_JOBS ?= 3
 GLS_CXX ?=
 

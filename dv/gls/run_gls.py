@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -26,6 +27,11 @@ OWN_MODELS = {
     "ICGx1_ASAP7_75t_R": "dv/gls/ICGx1_ASAP7_75t_R.v",
     "fakeregfile_32x46": "dv/gls/fakeregfile_32x46.v",
 }
+# Icarus checks: name, label, top, testbench, prefix of its progress lines
+ICARUS_CHECKS = [
+    ("reset", "reset from X", "tb_gls_reset", "dv/gls/tb_gls_reset.sv", "gls reset:"),
+    ("xstate", "traffic from X", "tb_xstate", "dv/xstate/tb_xstate.sv", "xstate:"),
+]
 TB_FILES = [
     "dv/top/gdp_tb_types_pkg.sv",
     "dv/top/gdp_ma_pkg.sv",
@@ -119,22 +125,61 @@ def check_netlist(netlist):
     return names
 
 
-def reset_check(build, models, netlist, timeout):
-    """Run the reset check from X in Icarus."""
-    binary = os.path.join(build, "tb_gls_reset.vvp")
-    log = os.path.join(build, "reset-build.log")
-    command = ["iverilog", "-g2012", "-o", binary, "-s", "tb_gls_reset"] + models + [
-        netlist, os.path.join(ROOT, "dv/gls/tb_gls_reset.sv")]
+def stream(command, log, timeout, prefix):
+    """Run one command into its log and echo its lines that start with prefix."""
+    say("running %s" % " ".join(os.path.relpath(word, ROOT) if word.startswith(ROOT) else word
+                                for word in command))
+    lines = []
+    timed_out = []
+    with open(log, "w") as handle:
+        handle.write("$ " + " ".join(command) + "\n")
+        process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True)
+
+        # Kill a run that outlives the time limit, even when it prints nothing
+        def stop():
+            timed_out.append(True)
+            process.kill()
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        try:
+            for line in process.stdout:
+                handle.write(line)
+                handle.flush()
+                lines.append(line)
+                if line.startswith(prefix):
+                    print("  " + line.rstrip(), flush=True)
+            status = process.wait()
+        finally:
+            timer.cancel()
+        if timed_out:
+            handle.write("gls: time-out after %d s\n" % timeout)
+    if timed_out:
+        say("time-out after %d s" % timeout)
+        status = status or -1
+    return status, "".join(lines)
+
+
+def icarus_check(build, models, netlist, name, top, testbench, prefix, timeout):
+    """Compile one testbench on the netlist in Icarus and run it."""
+    binary = os.path.join(build, top + ".vvp")
+    log = os.path.join(build, name + "-build.log")
+    command = ["iverilog", "-g2012", "-o", binary, "-s", top] + models + [
+        netlist, os.path.join(ROOT, testbench)]
+    start = time.time()
     status, output = run(command, log, timeout)
     if status != 0:
         say("Icarus build failed, log %s" % log)
         print(output[-3000:])
         return False
-    status, output = run(["vvp", "-n", binary], os.path.join(build, "reset.log"), timeout)
-    for line in output.splitlines():
-        if line.startswith("gls reset:"):
-            print("  " + line, flush=True)
-    ok, _ = run_tests.verdict(status, output, SUMMARY)
+    say("compiled in %.0f s" % (time.time() - start))
+    start = time.time()
+    status, output = stream(["vvp", "-n", binary], os.path.join(build, name + ".log"), timeout,
+                            prefix)
+    ok, summary = run_tests.verdict(status, output, SUMMARY)
+    figure = ("%s passed, %s failed" % summary) if summary else "no summary line"
+    say("%s: %s, status %d, %.0f s" % (name, figure, status, time.time() - start))
     return ok
 
 
@@ -211,7 +256,8 @@ def main():
     parser.add_argument("--cells", required=True, help="the platform's verilog/stdcell folder")
     parser.add_argument("--extra", nargs="*", default=[], help="more cell models")
     parser.add_argument("--tests", nargs="+", default=["smoke", "kat"])
-    parser.add_argument("--checks", nargs="+", choices=["reset", "top"], default=["reset", "top"])
+    parser.add_argument("--checks", nargs="+", choices=["reset", "xstate", "top"],
+                        default=["reset", "xstate", "top"])
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cxx", help="C++ compiler of the top build, clang++ by default")
     parser.add_argument("--opt", default="-O0", help="its optimisation level")
@@ -231,11 +277,21 @@ def main():
 
     # Run the chosen checks
     results = []
-    if "reset" in options.checks:
-        say("reset check from X (Icarus)")
-        cells = prepare_cells(options.cells, build)
-        ok = cells is not None and reset_check(build, own + cells + extra, netlist, options.timeout)
-        results.append(("reset from X", ok))
+    icarus = [check for check in ICARUS_CHECKS if check[0] in options.checks]
+    icarus_cells = None
+    missing = [tool for tool in ("iverilog", "vvp") if not shutil.which(tool)]
+    if icarus and missing:
+        say("%s not found on PATH" % " and ".join(missing))
+    elif icarus:
+        version = subprocess.run(["iverilog", "-V"], capture_output=True, text=True).stdout
+        say((version.splitlines() or ["iverilog -V printed nothing"])[0])
+        icarus_cells = prepare_cells(options.cells, build)
+    for name, label, top, testbench, prefix in icarus:
+        say("%s (Icarus)" % label)
+        ok = icarus_cells is not None and icarus_check(build, own + icarus_cells + extra, netlist,
+                                                       name, top, testbench, prefix,
+                                                       options.timeout)
+        results.append((label, ok))
     if "top" in options.checks:
         say("top-level tests %s (Verilator)" % " ".join(options.tests))
         cxx = options.cxx or find_clang()
