@@ -34,6 +34,7 @@ module tb_xstate;
   localparam logic [31:0] STATUS_BANK = 32'h0000_0001;
   localparam logic [31:0] STATUS_IDLE = 32'h0000_0002;
   localparam logic [31:0] ERR_NO_PROG = 32'h0000_0080;
+  localparam logic [31:0] ERR_ALL = 32'h0000_00FF;
   localparam logic [31:0] SLOT_UNUSED = 32'h0300_0000;
   localparam integer SLOT_LEN_SHIFT = 8;
   localparam integer SLOT_INDEX_SHIFT = 16;
@@ -93,6 +94,7 @@ module tb_xstate;
   reg [BEAT_BYTES-1:0] beat_keep[MAX_BEATS];
   reg beat_last[MAX_BEATS];
   reg beat_user[MAX_BEATS];
+  integer beat_cycle[MAX_BEATS];
   integer extra_beats;
   reg first_beat_seen;
   integer idle_before;
@@ -228,6 +230,7 @@ module tb_xstate;
           beat_keep[beats] = m_tkeep;
           beat_last[beats] = m_tlast;
           beat_user[beats] = m_tuser;
+          beat_cycle[beats] = cycle;
           beats = beats + 1;
         end else begin
           extra_beats = extra_beats + 1;
@@ -247,6 +250,7 @@ module tb_xstate;
         failed = failed + 1;
         case_failed = case_failed + 1;
         $display("xstate:   %0s = 0x%h, expected 0x%h", what, seen, want);
+        if ($isunknown(seen)) $display("xstate:   %0s read in cycle %0d as %b", what, cycle, seen);
       end
     end
   endtask
@@ -443,8 +447,8 @@ module tb_xstate;
             end
           end
         end
-        $display("xstate:   %0d beats, %0d bytes, tuser %b on the tlast beat", beats, length,
-                 beat_user[beats-1]);
+        $display("xstate:   %0d beats, %0d bytes, tuser %b on the tlast beat in cycle %0d", beats,
+                 length, beat_user[beats-1], beat_cycle[beats-1]);
         if (beats == (expected_len + BEAT_BYTES - 1) / BEAT_BYTES && length == expected_len &&
             mismatches == 0 && keep_errors == 0 && extra_beats == 0 &&
             beat_user[beats-1] === want_user) begin
@@ -550,6 +554,7 @@ module tb_xstate;
     check_reg("ID", ID, ID_VALUE);
     check_reg("STATUS", STATUS, STATUS_IDLE);
     check_reg("PROG_VALID", PROG_VALID, 32'd0);
+    check_reg("ERR_STATUS", ERR_STATUS, 32'd0);
     write_reg(CTRL, CTRL_ENABLE);
     check_reg("CTRL", CTRL, CTRL_ENABLE);
     close_case("setup");
@@ -586,6 +591,11 @@ module tb_xstate;
     check_reg("STATUS", STATUS, STATUS_BANK | STATUS_IDLE);
     write_reg(ERR_STATUS, ERR_NO_PROG);
     check_reg("ERR_STATUS", ERR_STATUS, 32'd0);
+
+    // Clear every cause bit
+    // An unknown cause bit left by case 1 would otherwise hide whether this packet sets one.
+    write_reg(ERR_STATUS, ERR_ALL);
+    check_reg("ERR_STATUS after clearing all", ERR_STATUS, 32'd0);
     make_packet(100, 8'h27);
     expected_len = ETH_LEN + 100 - 14;
     for (index = 0; index < MAX_BYTES; index = index + 1) begin
