@@ -161,10 +161,8 @@ handshake outputs low (see Reset).
      - 1
      - APB error, valid with ``o_pready``
 
-Both streams follow AXI4-Stream: a beat moves in a cycle in which valid and
-ready are both high, and a source keeps its beat stable until it moves.
-``o_phv_ready`` depends only on state inside the block. The PHV port has the same
-rule as a stream.
+Both streams and the PHV port follow the AXI4-Stream handshake.
+``o_phv_ready`` depends only on state inside the block.
 
 PHV and metadata
 ----------------
@@ -176,8 +174,8 @@ most significant byte, so a header that occupies a contiguous byte range of the
 PHV reads out in wire order. PHV word w is bytes 2w and 2w+1, with byte 2w as
 its high byte.
 
-Every PHV is paired with exactly one payload packet. Pairs are made in order:
-the n-th PHV accepted belongs to the n-th packet on the payload stream. The
+Every PHV is paired with exactly one payload packet. Pairs are made in order,
+and the n-th PHV accepted belongs to the n-th packet on the payload stream. The
 payload packet is the whole original packet, from its first byte, and the block
 uses its bytes from P on. The block takes no payload beat of a packet before
 it has accepted that packet's PHV.
@@ -209,10 +207,10 @@ program may emit. Its fields are a validity index (one of the 32 bitmap bits),
 a push flag, a pop flag, a PHV base byte and a length of 1 to 64 bytes. A slot
 with both push and pop set is unused. For a packet with bitmap ``v``:
 
-* slot s is emitted when ``(v[index] | push) & ~pop``;
-* slot s is pushed when ``push & ~pop & ~v[index]``, that is emitted only
-  because of its push flag;
-* slot s is popped when ``pop & ~push & v[index]``, that is valid in the
+* Slot s is emitted when ``(v[index] | push) & ~pop``.
+* Slot s is pushed when ``push & ~pop & ~v[index]``, that is emitted only
+  because of its push flag.
+* Slot s is popped when ``pop & ~push & v[index]``, that is valid in the
   bitmap and removed by the program.
 
 Emitted slots are concatenated in slot order and form the emitted header. Let
@@ -338,12 +336,12 @@ incremental rule of RFC 1624 (section 3, equation 3):
 with ``+`` the ones-complement sum and m' the covered sum of the emitted
 packet. m' is the ones-complement sum of:
 
-* the pseudo-header from the PH slot: for IPv4 the words at b+12 to b+19, for
-  IPv6 the words at b+8 to b+39, then the protocol value 17 and the UDP length
-  as emitted;
-* every word of every emitted slot numbered at or above the UDP slot, as
-  emitted, that is after the block's own length and checksum writes, with the
-  UDP checksum word taken as zero.
+* The pseudo-header. It is the words at b+12 to b+19 of the PH slot for IPv4
+  or at b+8 to b+39 for IPv6, the protocol value 17 and the UDP length as
+  emitted.
+* Every word of every emitted slot numbered at or above the UDP slot, as
+  emitted (after the block's own length and checksum writes), with the UDP
+  checksum word taken as zero.
 
 The zero rules then apply in order.
 
@@ -457,23 +455,21 @@ the first packet's first beat on. Packets with H below P may leave idle cycles
 on the output, because their output needs more input beats than output beats.
 
 The PHV port accepts at most one PHV per cycle. It holds ``o_phv_ready`` low
-while the head of the packet pipeline emits a header of more than one beat,
-while 16 payload offsets wait for their payload packets, while CTRL.ENABLE is
-clear, and for one cycle during READBACK.
+while CTRL.ENABLE is clear, while 16 payload offsets wait for their payload
+packets, for one cycle during READBACK, and while the head of the packet
+pipeline cannot pass its packet to the crossbar. The head keeps a packet for
+one cycle per header beat, and longer while the crossbar still holds header
+beats of earlier packets that wait for the merger (a long payload, a payload
+stall or sink backpressure).
 
 Register map
 ------------
 
 Registers are 32 bits wide. The block decodes an access in its setup phase
 and drives ``o_prdata``, ``o_pready`` and ``o_pslverr`` from registers in the
-access phase. An access to a register completes in the first access cycle with
-``o_pready`` high, except COMMIT and READBACK. A read of an
-unmapped address returns 0 with ``o_pslverr``. A write to an unmapped address
-or to a read-only register ends with ``o_pslverr`` and changes nothing. A read
-of a write-only register returns 0 without error. Writes honour ``i_pstrb``: a
-byte lane with its strobe clear is not written. A command register acts only
-when ``i_pstrb[0]`` is set. A COMMIT or READBACK write with ``i_pstrb[0]`` clear
-completes in one access cycle with no effect and no error.
+access phase. Every access completes in its first access cycle, with
+``o_pready`` high, except a COMMIT or READBACK write with ``i_pstrb[0]`` set
+(see Program tables).
 
 .. list-table::
    :header-rows: 1
@@ -550,18 +546,19 @@ completes in one access cycle with no effect and no error.
      - CNT_CLEAR
      - WO
      - ``-``
-     - [0] PKT_IN, [1] PKT_OUT, [2] ERRORS, [3] TRUNCS, [4] DROPS: write 1 to clear
+     - Write 1 to clear a counter. [0] PKT_IN, [1] PKT_OUT, [2] ERRORS,
+       [3] TRUNCS, [4] DROPS
    * - 0x040
      - COMMIT
      - WO
      - ``-``
-     - [3:0] program number: check the staged program and write it to the
+     - [3:0] program number. Checks the staged program and writes it to the
        shadow bank
    * - 0x044
      - READBACK
      - WO
      - ``-``
-     - [3:0] program number: load the shadow bank's entry into the staging
+     - [3:0] program number. Loads the shadow bank's entry into the staging
        buffer
    * - 0x100 + 4s
      - STAGE_SLOT[s]
@@ -578,14 +575,35 @@ completes in one access cycle with no effect and no error.
        [22] UDP_LEN, [28:24] PH_SLOT, [29] PH_IPV6, [30] TUNNEL
 
 Bits not listed read as zero and ignore writes. The counters are 32 bits wide
-and wrap. A MAX_LEN write whose resulting value is below 64 ends with
-``o_pslverr`` and leaves MAX_LEN unchanged. The C header
-``sw/include/gdp_regs.h`` carries the same map.
+and wrap. The C header ``sw/include/gdp_regs.h`` carries the same map.
 
-Events are counted at these points: PKT_IN at the PHV handshake; PKT_OUT,
-ERRORS and TRUNCS at the handshake of the packet's tlast beat on the output;
-DROPS, and ERRORS for a dropped packet with a cause, when the block discards
-the packet. ERR_STATUS bits are set at the same points as ERRORS.
+PKT_IN counts at the PHV handshake. PKT_OUT, ERRORS and TRUNCS count at the
+handshake of the packet's tlast beat on the output. DROPS, and ERRORS for a
+dropped packet with a cause, count when the block discards the packet.
+ERR_STATUS bits are set at the same points as ERRORS.
+
+A write honours ``i_pstrb``, and a byte lane with its strobe clear is not
+written. The command registers (SWAP, CNT_CLEAR, COMMIT and READBACK) act only
+when ``i_pstrb[0]`` is set, and a command write with ``i_pstrb[0]`` clear has
+no effect and no error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Access
+     - Response
+   * - Read of an unmapped address
+     - ``o_prdata`` 0, ``o_pslverr`` high
+   * - Write to an unmapped address or to an RO register
+     - ``o_pslverr`` high, nothing changes
+   * - Read of a WO register
+     - ``o_prdata`` 0, ``o_pslverr`` low
+   * - MAX_LEN write whose resulting value is below 64
+     - ``o_pslverr`` high, MAX_LEN unchanged
+
+No other access ends with ``o_pslverr`` high, apart from a COMMIT or READBACK
+that fails as described under Program tables.
 
 Timing of accesses
 ~~~~~~~~~~~~~~~~~~
@@ -608,8 +626,8 @@ bit. Reset clears every valid bit and makes bank 0 active, and keeps the
 entries themselves.
 
 To load a program, you write STAGE_SLOT and STAGE_POLICY and then write COMMIT
-with the program number. COMMIT takes two access cycles: ``o_pready`` is low in
-the first and high in the second. When the staged program breaks a commit
+with the program number. COMMIT takes two access cycles, with ``o_pready`` low
+in the first and high in the second. When the staged program breaks a commit
 rule, the second cycle has ``o_pslverr`` high and nothing is written.
 Otherwise the entry of the shadow bank is written and its valid bit set at the
 end of the second cycle.
@@ -619,7 +637,8 @@ the shadow entry's valid bit is clear, the third cycle has ``o_pslverr`` high
 and the staging buffer is unchanged. Otherwise the staging buffer holds the
 entry after the third cycle, with every STAGE_SLOT and STAGE_POLICY field as it
 was committed. The array keeps LEN - 1 in six bits, so the LEN of an unused
-slot reads back as ``((LEN - 1) mod 64) + 1``. READBACK holds ``o_phv_ready`` low in its second access cycle.
+slot reads back as ``((LEN - 1) mod 64) + 1``. READBACK holds ``o_phv_ready``
+low in its second access cycle.
 
 A SWAP write completes in one access cycle and flips ACTIVE_BANK at its end.
 A PHV accepted in that same cycle uses the old bank, and a PHV accepted in any
@@ -640,7 +659,8 @@ Requests that meet
    * - PHV handshake and SWAP access cycle
      - The PHV uses the old bank
    * - PHV program read and READBACK read
-     - Cannot meet: READBACK holds ``o_phv_ready`` low in its read cycle
+     - Cannot meet, because READBACK holds ``o_phv_ready`` low in its read
+       cycle
    * - PHV program read and COMMIT write
      - Both proceed. They address different banks
    * - PHV handshake and CTRL write
