@@ -4,9 +4,8 @@ Gerlach-DPRS design
 The block has two pipelines. The packet pipeline takes one PHV per cycle,
 reads its program, decodes the slots, computes the field updates and ends in a
 head register. The beat pipeline turns the packet at the head into header
-beats, joins them with the payload and frames the output stream. The
-specification of what you see at the ports is in ``interface.rst``. This page
-describes how the block is built.
+beats, joins them with the payload and frames the output stream. What you see
+at the ports and registers is specified in ``interface.rst``.
 
 Units
 -----
@@ -30,10 +29,10 @@ Units
      - Two banks of 16 programs in one 32-entry array, and the capture register
        that holds a packet's program word while it waits in p1
    * - ``gdp_rf_1r1w``
-     - RAM wrapper: a behavioural model in simulation, 16 ``fakeregfile_32x46``
-       tiles in the asap7 build
+     - RAM wrapper, with a behavioural model in simulation and 16
+       ``fakeregfile_32x46`` tiles in the asap7 build
    * - ``gdp_clock_gate``
-     - Clock gate wrapper: a latch and an AND in simulation, the asap7
+     - Clock gate wrapper, with a latch and an AND in simulation and the asap7
        ``ICGx1`` cell in the asap7 build
    * - ``gdp_valid_decoder``
      - Emitted, pushed and popped flags, prefix sums of the slot lengths, header
@@ -42,7 +41,7 @@ Units
      - New IPv4 and UDP lengths, two IPv4 header checksums, the UDP checksum by
        RFC 1624 from the parser's residual, the UDP zero rules, patch words
    * - ``gdp_hdr_xbar``
-     - Header beats: lane-to-slot resolution (X1) and the 224-to-1 byte gather
+     - Header beats from lane-to-slot resolution (X1) and the 224-to-1 byte gather
        (X2), each with its own valid bit
    * - ``gdp_payload_merger``
      - Payload offset queue, removal of leading whole beats at the input, skid
@@ -85,13 +84,19 @@ registers need no handshake of their own.
    * - t+10
      - ``o_m_tvalid`` for the first beat
 
+A program word is 700 bits, with slot 0 in the low bits and the policy above
+slot 31. Each slot takes 21 bits, from the low end INDEX, PUSH, POP, BASE and
+LEN - 1 in six bits. The policy takes 28 bits, its fields in the STAGE_POLICY
+order without the unused register bits. The 16 tiles are 736 bits wide, and the
+36 bits above the word are written as zero.
+
 Every packet sends at least one header beat through the crossbar, and its
 control (H, P and the causes known from the PHV) rides with those beats. A
 packet with H = 0 sends one beat with no header bytes. This keeps the latency
 independent of H and removes the control queue between head and merger, which
 could deadlock a packet whose header needs three beats.
 
-The PHV is needed twice: by the masked sums at the start and by the gather at
+The PHV is needed twice, by the masked sums at the start and by the gather at
 the end. It therefore travels through the stage registers p1 to p7 and the
 crossbar's own copy, eight 1,792-bit registers with no reset. The stage
 registers of ``gdp_pkt_pipe``, the decoder and the updater are clocked through
@@ -135,11 +140,13 @@ its behavioural path is not synthesized.
 Flow control
 ------------
 
-``o_phv_ready`` depends only on registers: CTRL.ENABLE, the head, the crossbar
-stages, the merger's offset queue and the READBACK hold. The crossbar's X1 and
-X2 stages advance when the next stage is free or being emptied, so the next
-packet's first header beat waits, already gathered, while the merger finishes
-the current packet. The payload port has a two-entry skid buffer with a
+``o_phv_ready`` depends only on registers, namely CTRL.ENABLE, the head, the
+crossbar stages, the merger's offset queue and the READBACK hold. Through the
+crossbar's ready it also sees the merger's state and the fill of the framer's
+output buffer, all of them registers. The crossbar's X1 and X2 stages advance
+when the next stage is free or being emptied, so the next packet's first
+header beat waits, already gathered, while the merger finishes the current
+packet. The payload port has a two-entry skid buffer with a
 registered ready. The merger advances when the output buffer has room and every
 input beat that the next output beat needs is present. The output buffer holds
 two beats, ``o_m_tvalid`` comes from a register, and ``i_m_tready`` reaches only
