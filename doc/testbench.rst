@@ -38,7 +38,8 @@ Neighbour models
 
 The gap, stall and ready rates are set per test. The test ``pcap`` runs with
 a 10 % PHV gap, a 10 % buffer stall and the sink ready 70 % of the time. The
-test ``monte_carlo`` runs with no PHV gap and a 20 % buffer stall.
+test ``monte_carlo`` runs with no PHV gap, a 20 % buffer stall and the sink
+ready 70 % of the time.
 
 Match-action model
 ------------------
@@ -504,7 +505,10 @@ simulation and ``check`` after it. Every step ends with a line
 Results
 ~~~~~~~
 
-These runs used seed 1.
+These figures are from runs of the flow above with seed 1 for every suite.
+``make test`` runs the same three suites with the seeds in
+``dv/top/tests.txt`` (1 for ``directed`` and ``monte_carlo``, 2 for
+``payload_sizes``), so its ``payload_sizes`` run is not the one below.
 
 .. list-table::
    :header-rows: 1
