@@ -3,7 +3,8 @@
 #ifndef GDP_REGS_H
 #define GDP_REGS_H
 
-/* Masks are given in place, already shifted to the field position. */
+/* Masks are given in place, already shifted to the field position. A command
+   acts only when its write sets PSTRB[0], so write commands as whole words. */
 
 /* Sizes */
 #define GDP_NUM_PROGS                      16u
@@ -12,19 +13,19 @@
 #define GDP_SLOT_LEN_MAX                   64u
 #define GDP_PHV_BYTES                      224u
 
-/* ID */
+/* ID, read-only */
 #define GDP_ID_OFFSET                      0x000u
 #define GDP_ID_RESET                       0x47440100u
 #define GDP_ID_VALUE_SHIFT                 0u
 #define GDP_ID_VALUE_MASK                  0xFFFFFFFFu
 
-/* CTRL */
+/* CTRL, read-write */
 #define GDP_CTRL_OFFSET                    0x004u
 #define GDP_CTRL_RESET                     0x00000000u
 #define GDP_CTRL_ENABLE_SHIFT              0u
 #define GDP_CTRL_ENABLE_MASK               0x00000001u
 
-/* STATUS */
+/* STATUS, read-only */
 #define GDP_STATUS_OFFSET                  0x008u
 #define GDP_STATUS_RESET                   0x00000002u
 #define GDP_STATUS_ACTIVE_BANK_SHIFT       0u
@@ -32,19 +33,19 @@
 #define GDP_STATUS_IDLE_SHIFT              1u
 #define GDP_STATUS_IDLE_MASK               0x00000002u
 
-/* SWAP */
+/* SWAP, write-only command */
 #define GDP_SWAP_OFFSET                    0x00Cu
 #define GDP_SWAP_FLIP_SHIFT                0u
 #define GDP_SWAP_FLIP_MASK                 0x00000001u
 
-/* MAX_LEN */
+/* MAX_LEN, read-write */
 #define GDP_MAX_LEN_OFFSET                 0x010u
 #define GDP_MAX_LEN_RESET                  0x00002480u
 #define GDP_MAX_LEN_MIN                    64u
 #define GDP_MAX_LEN_BYTES_SHIFT            0u
 #define GDP_MAX_LEN_BYTES_MASK             0x00003FFFu
 
-/* ERR_STATUS */
+/* ERR_STATUS, write one to clear */
 #define GDP_ERR_STATUS_OFFSET              0x014u
 #define GDP_ERR_STATUS_RESET               0x00000000u
 #define GDP_ERR_STATUS_HDR_OVER_SHIFT      0u
@@ -64,7 +65,7 @@
 #define GDP_ERR_STATUS_NO_PROG_SHIFT       7u
 #define GDP_ERR_STATUS_NO_PROG_MASK        0x00000080u
 
-/* PROG_VALID */
+/* PROG_VALID, read-only */
 #define GDP_PROG_VALID_OFFSET              0x018u
 #define GDP_PROG_VALID_RESET               0x00000000u
 #define GDP_PROG_VALID_BANK0_SHIFT         0u
@@ -72,7 +73,7 @@
 #define GDP_PROG_VALID_BANK1_SHIFT         16u
 #define GDP_PROG_VALID_BANK1_MASK          0xFFFF0000u
 
-/* Counters */
+/* Counters, read-only */
 #define GDP_PKT_IN_OFFSET                  0x020u
 #define GDP_PKT_IN_RESET                   0x00000000u
 #define GDP_PKT_IN_COUNT_SHIFT             0u
@@ -98,7 +99,7 @@
 #define GDP_DROPS_COUNT_SHIFT              0u
 #define GDP_DROPS_COUNT_MASK               0xFFFFFFFFu
 
-/* CNT_CLEAR */
+/* CNT_CLEAR, write-only command */
 #define GDP_CNT_CLEAR_OFFSET               0x034u
 #define GDP_CNT_CLEAR_PKT_IN_SHIFT         0u
 #define GDP_CNT_CLEAR_PKT_IN_MASK          0x00000001u
@@ -111,17 +112,17 @@
 #define GDP_CNT_CLEAR_DROPS_SHIFT          4u
 #define GDP_CNT_CLEAR_DROPS_MASK           0x00000010u
 
-/* COMMIT */
+/* COMMIT, write-only command */
 #define GDP_COMMIT_OFFSET                  0x040u
 #define GDP_COMMIT_PROG_SHIFT              0u
 #define GDP_COMMIT_PROG_MASK               0x0000000Fu
 
-/* READBACK */
+/* READBACK, write-only command */
 #define GDP_READBACK_OFFSET                0x044u
 #define GDP_READBACK_PROG_SHIFT            0u
 #define GDP_READBACK_PROG_MASK             0x0000000Fu
 
-/* STAGE_SLOT[s] is at GDP_STAGE_SLOT_OFFSET + s * GDP_STAGE_SLOT_STRIDE */
+/* STAGE_SLOT[s], read-write, at GDP_STAGE_SLOT_OFFSET + s * GDP_STAGE_SLOT_STRIDE */
 #define GDP_STAGE_SLOT_OFFSET              0x100u
 #define GDP_STAGE_SLOT_STRIDE              4u
 #define GDP_STAGE_SLOT_COUNT               32u
@@ -137,7 +138,7 @@
 #define GDP_STAGE_SLOT_POP_SHIFT           25u
 #define GDP_STAGE_SLOT_POP_MASK            0x02000000u
 
-/* STAGE_POLICY */
+/* STAGE_POLICY, read-write */
 #define GDP_STAGE_POLICY_OFFSET            0x180u
 #define GDP_STAGE_POLICY_RESET             0x00000000u
 #define GDP_STAGE_POLICY_IP4A_SLOT_SHIFT   0u
