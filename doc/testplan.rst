@@ -151,8 +151,10 @@ Tests
      - Passes
 
 Every register access is also checked as it completes. ``o_pslverr`` must
-match the model, COMMIT must take two access cycles, READBACK three and every
-other access one, ``o_phv_ready`` must be low in the second READBACK cycle, and
+match the model, a COMMIT write with PSTRB[0] set must take two access cycles,
+a READBACK write with PSTRB[0] set three and every other access one (reads of
+those registers included), ``o_phv_ready`` must be low in the second READBACK
+cycle, and
 a read of a register whose value the model knows must return it.
 
 Coverage
