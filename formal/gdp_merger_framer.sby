@@ -5,12 +5,12 @@ data
 progress
 
 [options]
-count: mode bmc
+count: mode prove
 data: mode bmc
 progress: mode bmc
 cover: mode cover
 cover: depth 8
-count: depth 8
+count: depth 3
 data: depth 7
 progress: depth 18
 timeout 300

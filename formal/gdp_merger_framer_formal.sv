@@ -36,6 +36,7 @@ module gdp_merger_framer_formal
 );
 
   localparam int unsigned QUEUE_W = $clog2(QUEUE + 1);
+  localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUE);
   localparam int unsigned BEAT_INDEX_W = $clog2(MAX_BEATS);
   localparam err_t PHV_CAUSES = '{
       hdr_over: 1'b1,
@@ -329,6 +330,340 @@ module gdp_merger_framer_formal
     end
   end
 
+`ifndef GDP_FORMAL_PROGRESS
+  // Lengths and beat shapes
+  always_ff @(posedge i_clk) begin
+    if (started_r && i_rst_n) begin
+      a_offset_pairs : assert (!header_start || hdr.ctrl.offset == offset);
+      a_merger_bytes : assert (!(watching && in_done && mid_done) || mid_bytes == mid_expect);
+      a_frame_bytes :
+      assert (!(watching && in_done && mid_done && out_done) || out_bytes == out_expect);
+      a_full_beats : assert (!(m_tvalid && !m_tlast) || &m_tkeep);
+      a_empty_alone : assert (!(beat_valid && beat.last && beat.count == '0) || !mid_open);
+      a_drop_alone : assert (!frame_event.drop || !out_open);
+      a_last_keep :
+      assert (!(m_tvalid && m_tlast) || (m_tkeep[0] && (m_tkeep & (m_tkeep + 64'd1)) == 64'd0));
+    end
+  end
+
+  // Name the unit state that the induction lemmas tie together
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(BEAT_BYTES);
+
+  logic [      1:0] skid_level;
+  logic             head_valid;
+  logic             second_valid;
+  logic             newest_last;
+  logic             active;
+  logic             hdr_phase_r;
+  logic             ended;
+  logic             direct;
+  logic [      5:0] shift;
+  logic [      1:0] lead_full;
+  logic [      1:0] fill;
+  logic             rd_ptr;
+  logic             older_valid  [2];
+  logic [      3:0] skid_lasts;
+  logic [QUEUE-1:0] queue_len_ok;
+
+  assign skid_level = u_merger.skid_level_r;
+  assign head_valid = (skid_level != 2'd0);
+  assign second_valid = (skid_level == 2'd2);
+  assign newest_last = second_valid ? u_merger.skid_second_r.last : u_merger.skid_head_r.last;
+  assign active = u_merger.active_r;
+  assign hdr_phase_r = u_merger.hdr_phase_r;
+  assign ended = u_merger.ended_r;
+  assign direct = u_merger.direct;
+  assign shift = u_merger.shift;
+  assign lead_full = direct ? 2'd0 : u_merger.diff[7:6];
+  assign skid_lasts = 4'(head_valid && u_merger.skid_head_r.last)
+      + 4'(second_valid && u_merger.skid_second_r.last);
+  assign fill = u_framer.fill_r;
+  assign rd_ptr = u_framer.rd_ptr_r;
+
+  for (genvar entry = 0; entry < QUEUE; entry++) begin : g_queue_len
+    assign queue_len_ok[entry] = (QUEUE_W'(entry) >= level_r)
+        || (queue_r[entry].hdr_len <= HDR_LEN_W'(MAX_HDR_BYTES));
+  end
+
+  for (genvar index = 0; index < 2; index++) begin : g_entry_valid
+    assign older_valid[index] = (fill == 2'd2) || (fill == 2'd1 && rd_ptr == 1'(index));
+  end
+
+  // Follow the watched packet through the merger in beats and skid tokens
+  logic [HDR_LEN_W-1:0] watch_hdr_len;
+  logic [          8:0] watch_diff;
+  logic                 watch_direct;
+  logic [          1:0] watch_lead;
+  logic [          1:0] watch_drop;
+  logic                 header_done;
+  logic                 header_busy;
+  logic                 on_mid;
+  logic [          4:0] in_beats;
+  logic [          4:0] tokens_in;
+  logic [          4:0] mid_beats;
+  logic [          4:0] tokens_out;
+  logic [          4:0] tokens_held;
+  logic [          1:0] tokens_ahead;
+  logic [  COUNT_W-1:0] last_count;
+  logic [          1:0] drop_left;
+  logic [          3:0] fifo_index;
+  logic                 watch_first;
+  logic                 watch_last;
+  logic [  COUNT_W-1:0] watch_count;
+  logic                 next_first;
+  logic                 next_last;
+  logic [  COUNT_W-1:0] next_count;
+  logic [          3:0] framer_lasts;
+  logic                 head_watched;
+  logic                 second_watched;
+  logic [         10:0] framer_bytes;
+  logic [         10:0] frame_limit;
+  logic [          3:0] lasts_ahead;
+  logic                 discard_ahead;
+
+  assign watch_hdr_len = u_track.header_seen_r ? u_track.hdr_len_r
+      : queue_r[u_track.hdr_ahead_r[QUEUE_INDEX_W-1:0]].hdr_len;
+  assign watch_diff = {1'b0, watch_hdr_len} - 9'(offset[5:0]);
+  assign watch_direct = watch_diff[8];
+  assign watch_lead = watch_direct ? 2'd0 : watch_diff[7:6];
+  assign watch_drop = offset[7:6];
+  assign header_done = u_track.header_seen_r && u_track.hdr_index_r == '0;
+  assign header_busy = u_track.header_seen_r && u_track.hdr_index_r != '0;
+  assign on_mid = watching && !mid_done && u_track.mid_ahead_r == '0 && active;
+
+  assign in_beats = 5'((11'(in_bytes) + 11'd63) >> 6);
+  assign tokens_in = (in_beats > 5'(watch_drop)) ? in_beats - 5'(watch_drop) : 5'(in_done);
+  assign mid_beats = 5'(mid_bytes >> 6);
+  assign tokens_out = (on_mid && mid_beats > 5'(watch_lead)) ? mid_beats - 5'(watch_lead) : '0;
+  assign tokens_held = tokens_in - tokens_out;
+  assign tokens_ahead = (u_track.mid_ahead_r == '0) ? 2'd0 : 2'(u_track.mid_ahead_r - 4'(ended));
+  assign last_count = (in_beats > 5'(watch_drop))
+      ? COUNT_W'(in_bytes - {in_beats - 5'd1, 6'd0}) : '0;
+  assign drop_left = (in_beats < 5'(watch_drop)) ? watch_drop - 2'(in_beats) : '0;
+  assign fifo_index = 4'(u_track.in_ahead_r) - 4'(u_merger.in_active_r);
+
+  // Pick the first skid token of the watched packet and the one behind it
+  assign watch_first = (tokens_ahead == '0) ? u_merger.skid_head_r.first
+      : u_merger.skid_second_r.first;
+  assign watch_last = (tokens_ahead == '0) ? u_merger.skid_head_r.last
+      : u_merger.skid_second_r.last;
+  assign watch_count = (tokens_ahead == '0) ? u_merger.skid_head_r.count
+      : u_merger.skid_second_r.count;
+  assign next_first = u_merger.skid_second_r.first;
+  assign next_last = u_merger.skid_second_r.last;
+  assign next_count = u_merger.skid_second_r.count;
+
+  // Count the framer entries that end a packet and those of the watched packet
+  assign framer_lasts = 4'(older_valid[0] && u_framer.entries[0].last)
+      + 4'(older_valid[1] && u_framer.entries[1].last);
+  assign head_watched = watching && !out_done && fill != '0 && u_track.out_ahead_r == '0;
+  assign second_watched = watching && !out_done && fill == 2'd2
+      && u_track.out_ahead_r == (u_framer.head.last ? 4'd1 : 4'd0);
+  assign lasts_ahead = 4'(fill != '0 && u_framer.head.last && !head_watched)
+      + 4'(fill == 2'd2 && u_framer.entries[!rd_ptr].last && !head_watched && !second_watched);
+  assign discard_ahead = u_framer.discard_r && !u_track.mid_seen_r;
+  assign framer_bytes = 11'(out_bytes) + (head_watched ? 11'(u_framer.head.count) : '0)
+      + (second_watched ? 11'(u_framer.entries[!rd_ptr].count) : '0);
+  assign frame_limit = (15'(mid_bytes) > 15'(max_len_r)) ? 11'(max_len_r) : 11'(mid_bytes);
+
+  // Check the induction lemmas
+  always_ff @(posedge i_clk) begin
+    if (started_r && i_rst_n) begin
+      // Header source and tracker
+      a_level_range : assert (level_r <= QUEUE_W'(QUEUE));
+      a_hdr_open : assert (u_track.hdr_open_r == 4'(level_r));
+      a_queue_len : assert (&queue_len_ok);
+      a_hdr_index_range : assert (level_r == '0 ? hdr_index_r == '0 : hdr_index_r < hdr_beats);
+      a_watch_queue :
+      assert (!watching || u_track.header_seen_r
+          || (4'(u_track.hdr_ahead_r) < 4'(level_r)
+          && queue_r[u_track.hdr_ahead_r[QUEUE_INDEX_W-1:0]].offset == offset));
+
+      // Open packets on each side
+      a_in_open :
+      assert (5'(u_track.in_open_r) == u_merger.offset_level + 5'(u_merger.in_active_r));
+      a_mid_open_count : assert (u_track.mid_open_r == 4'(level_r) + 4'(active && !hdr_phase_r));
+      a_mid_in_open : assert (u_track.mid_open_r == u_track.in_open_r + skid_lasts + 4'(ended));
+
+      // Merger phase against the header source
+      a_idle_state :
+      assert (active || (hdr_phase_r && u_merger.lead_r == '0 && u_merger.hdr_index_r == '0
+          && !ended && hdr_index_r == '0));
+      a_hdr_phase :
+      assert (!(active && hdr_phase_r) || (level_r != '0 && u_merger.ctrl_r == hdr.ctrl
+          && u_merger.hdr_index_r == hdr_index_r && hdr_index_r != '0));
+      a_hdr_done :
+      assert (!(active && !hdr_phase_r) || (hdr_index_r == '0 && u_merger.lead_r == '0));
+      a_lead :
+      assert (!(active && hdr_phase_r) || (u_merger.lead_r == '0
+          ? hdr_index_r >= lead_full : 3'(u_merger.lead_r) + 3'(hdr_index_r) == 3'(lead_full)));
+      a_ended :
+      assert (!ended || (active && !direct && u_merger.lead_r == '0 && u_merger.carry_count_r <= FULL_COUNT
+          && (hdr_phase_r || 8'(u_merger.carry_count_r) + 8'(shift) > 8'd64)));
+      a_direct :
+      assert (!(active && direct) || (head_valid && !u_merger.skid_head_r.first
+          && (!u_merger.skid_head_r.last
+          || 8'(u_merger.skid_head_r.count) + 8'(shift) > 8'd64)));
+      a_payload_head :
+      assert (!(active && !direct && !ended && u_merger.lead_r == '0 && !hdr_phase_r)
+          || (head_valid ? u_merger.skid_head_r.count != '0
+          : u_merger.in_active_r && u_merger.drop_r == '0));
+
+      // Watched packet on the header side
+      a_watch_header :
+      assert (!watching || !u_track.header_seen_r || (u_track.hdr_ahead_r == '0
+          && u_track.hdr_len_r <= 8'd192 && (!header_busy || (level_r != '0
+          && queue_r[0].hdr_len == u_track.hdr_len_r && queue_r[0].offset == offset
+          && hdr_index_r == u_track.hdr_index_r))));
+      a_watch_unseen : assert (!watching || u_track.header_seen_r || u_track.hdr_index_r == '0);
+
+      // Watched packet against the open packets of each side
+      a_watch_mid_seq : assert (!watching || mid_done || u_track.mid_ahead_r < u_track.mid_open_r);
+      a_watch_in_seq :
+      assert (!watching || in_done || (u_track.in_ahead_r < u_track.in_open_r
+          && (mid_done || u_track.mid_ahead_r == u_track.in_ahead_r + skid_lasts + 4'(ended))));
+      a_watch_in_done :
+      assert (!watching || !in_done || mid_done || (u_track.in_ahead_r == '0
+          && u_track.mid_ahead_r < skid_lasts + 4'(ended)));
+      a_watch_hdr_seq :
+      assert (!watching || mid_done || ((header_done == (u_track.mid_ahead_r == '0 && active
+          && !hdr_phase_r)) && (header_busy == (u_track.mid_ahead_r == '0 && active
+          && hdr_phase_r)) && (u_track.header_seen_r
+          || u_track.hdr_ahead_r == u_track.mid_ahead_r - 4'(active && !hdr_phase_r))));
+      a_watch_done :
+      assert (!watching || ((!mid_done || (in_done && header_done && u_track.mid_seen_r
+          && u_track.mid_ahead_r == '0)) && (!in_done || u_track.in_ahead_r == '0)
+          && (!out_done || u_track.out_ahead_r == '0)));
+
+      // Watched packet on the input side
+      a_watch_in :
+      assert (!watching || (in_bytes <= LEN_W'(64 * MAX_BEATS) && (in_done || (in_bytes[5:0] == '0 && (u_track.in_ahead_r == '0
+          ? (u_merger.in_active_r == (in_bytes != '0)
+          && in_bytes == {s_index_r[BEAT_INDEX_W-1:0], 6'd0}
+          && (u_merger.in_active_r ? u_merger.drop_r == drop_left
+          && u_merger.started_r == (in_beats > 5'(watch_drop))
+          : !u_merger.offset_empty
+          && u_merger.u_offset_queue.mem_r[u_merger.u_offset_queue.rd_addr_r] == watch_drop))
+          : (in_bytes == '0 && 5'(fifo_index) < u_merger.offset_level
+          && u_merger.u_offset_queue.mem_r[u_merger.u_offset_queue.rd_addr_r + fifo_index]
+          == watch_drop))))));
+
+      // Watched packet on the merger output
+      a_watch_mid :
+      assert (!watching || mid_done || (on_mid ? (u_track.mid_seen_r && mid_bytes[5:0] == '0
+          && mid_beats != '0 && (hdr_phase_r ? mid_beats == 5'(u_merger.hdr_index_r)
+          : 11'(mid_bytes) >= 11'(u_track.hdr_len_r))
+          && (u_merger.lead_r != '0 || mid_beats >= 5'(watch_lead))
+          && (hdr_phase_r || (u_merger.ctrl_r.hdr_len == u_track.hdr_len_r
+          && u_merger.ctrl_r.offset == offset)) && tokens_out <= tokens_in)
+          : (mid_bytes == '0 && !u_track.mid_seen_r)));
+      a_watch_carry :
+      assert (!on_mid || (ended == (tokens_out != '0 && tokens_out == tokens_in && in_done)
+          && (watch_direct || tokens_out == '0
+          || u_merger.carry_count_r == (ended ? last_count : FULL_COUNT))));
+      a_watch_skid :
+      assert (!watching || mid_done || in_done || u_track.mid_ahead_r != '0
+          || 5'(skid_level) == tokens_held);
+      a_watch_tokens :
+      assert (!watching || mid_done || tokens_held == '0 || (on_mid && ended)
+          || (5'(tokens_ahead) + tokens_held <= 5'(skid_level)
+          && (in_done || 5'(skid_level) == 5'(tokens_ahead) + tokens_held)
+          && watch_first == (tokens_out == '0)
+          && watch_last == (tokens_held == 5'd1 && in_done)
+          && watch_count == ((tokens_held == 5'd1 && in_done) ? last_count : FULL_COUNT)
+          && (tokens_held != 5'd2 || (!next_first && next_last == in_done
+          && next_count == (in_done ? last_count : FULL_COUNT)))));
+
+      // Watched packet on the framer and the output
+      a_out_open_count :
+      assert (u_track.out_open_r + 4'(u_framer.discard_r) == u_track.mid_open_r + framer_lasts);
+      a_watch_limit : assert (!watching || !u_track.mid_seen_r || u_track.max_len_r == max_len_r);
+      a_watch_intake :
+      assert (!watching || !u_track.mid_seen_r || mid_done || (!u_framer.first_r
+          && u_framer.discard_r == (15'(mid_bytes) >= 15'(max_len_r))
+          && (u_framer.discard_r || 15'(u_framer.room_r) == 15'(max_len_r) - 15'(mid_bytes))));
+      a_watch_out_seq :
+      assert (!watching || out_done || (u_track.out_ahead_r + 4'(discard_ahead)
+          == u_track.mid_ahead_r + lasts_ahead && out_bytes[5:0] == '0
+          && (u_track.out_ahead_r == '0 || out_bytes == '0)));
+      a_watch_entries :
+      assert (!watching || u_track.mid_seen_r || (!head_watched && !second_watched));
+      a_watch_last_entry :
+      assert (!watching || out_done || ((mid_done || (u_track.mid_seen_r && u_framer.discard_r))
+          == ((head_watched && u_framer.head.last)
+          || (second_watched && u_framer.entries[!rd_ptr].last))));
+      a_watch_frame :
+      assert (!watching || (out_done ? u_track.mid_seen_r
+          && (mid_done || 15'(mid_bytes) >= 15'(max_len_r))
+          && out_bytes == frame_limit[LEN_W-1:0] && framer_bytes == 11'(out_bytes)
+          : framer_bytes == frame_limit));
+
+      // Skid tokens
+      a_skid_level : assert (skid_level <= 2'd2);
+      a_skid_head :
+      assert (!head_valid || (u_merger.skid_head_r.count <= FULL_COUNT
+          && (u_merger.skid_head_r.last || u_merger.skid_head_r.count == FULL_COUNT)
+          && (u_merger.skid_head_r.count != '0 || u_merger.skid_head_r.first)));
+      a_skid_second :
+      assert (!second_valid || (u_merger.skid_second_r.count <= FULL_COUNT
+          && (u_merger.skid_second_r.last || u_merger.skid_second_r.count == FULL_COUNT)
+          && (u_merger.skid_second_r.count != '0 || u_merger.skid_second_r.first)
+          && u_merger.skid_second_r.first == u_merger.skid_head_r.last));
+      a_skid_newest :
+      assert (!head_valid || (newest_last ? !u_merger.started_r
+          : u_merger.started_r && u_merger.in_active_r && u_merger.drop_r == '0));
+      a_input_started :
+      assert (u_merger.in_active_r ? u_merger.drop_r == '0 || !u_merger.started_r
+          : !u_merger.started_r);
+      a_input_beats :
+      assert (s_index_r < (BEAT_INDEX_W + 1)'(MAX_BEATS)
+          && (s_index_r != '0) == u_merger.in_active_r);
+      a_stream_ready :
+      assert (u_merger.s_tready_r == (skid_level < 2'd2
+          && (u_merger.in_active_r || !u_merger.offset_empty)));
+      a_offset_queue :
+      assert (u_merger.offset_level <= 5'(level_r)
+          && u_merger.u_offset_queue.empty_r == (u_merger.offset_level == '0)
+          && u_merger.u_offset_queue.full_r == (u_merger.offset_level == 5'd16)
+          && u_merger.u_offset_queue.wr_addr_r
+          == u_merger.u_offset_queue.rd_addr_r + 4'(u_merger.offset_level));
+
+      // Framer against the merger
+      a_first_active : assert (u_framer.first_r == !active);
+      a_mid_open : assert (u_track.mid_open_beat_r == active);
+      a_fill :
+      assert (fill <= 2'd2 && u_framer.wr_ptr_r == (rd_ptr ^ (fill == 2'd1))
+          && u_framer.tvalid_r == (fill != '0 && !u_framer.head.drop));
+      a_room :
+      assert ((u_framer.first_r || u_framer.discard_r || u_framer.room_r != '0)
+          && !(u_framer.first_r && u_framer.discard_r));
+      a_entry_0 :
+      assert (!older_valid[0] || (u_framer.entries[0].count <= FULL_COUNT
+          && (u_framer.entries[0].last || (u_framer.entries[0].count == FULL_COUNT
+          && !u_framer.entries[0].drop))
+          && (u_framer.entries[0].drop == (u_framer.entries[0].count == '0))
+          && (!u_framer.entries[0].drop || u_framer.entries[0].last)));
+      a_entry_1 :
+      assert (!older_valid[1] || (u_framer.entries[1].count <= FULL_COUNT
+          && (u_framer.entries[1].last || (u_framer.entries[1].count == FULL_COUNT
+          && !u_framer.entries[1].drop))
+          && (u_framer.entries[1].drop == (u_framer.entries[1].count == '0))
+          && (!u_framer.entries[1].drop || u_framer.entries[1].last)));
+      a_entry_order :
+      assert (fill != 2'd2 || u_framer.entries[rd_ptr].last || !u_framer.entries[!rd_ptr].drop);
+      a_entry_newest :
+      assert (fill == '0 || (u_framer.entries[!u_framer.wr_ptr_r].last
+          ? u_framer.first_r || u_framer.discard_r : !u_framer.first_r && !u_framer.discard_r));
+      a_entry_cut :
+      assert (!u_framer.discard_r || fill == '0 || u_framer.entries[!u_framer.wr_ptr_r].err.trunc);
+      a_out_open :
+      assert (!u_track.out_open_beat_r || (fill == '0 ? !u_framer.first_r && !u_framer.discard_r
+          : !u_framer.head.drop));
+    end
+  end
+
+`endif
+
 `ifdef GDP_FORMAL_PROGRESS
   // A beat leaves the merger or the block, or an empty packet is dropped, within OUT_BOUND
   // cycles in which both sources offer and the sink was ready lately
@@ -369,22 +704,8 @@ module gdp_merger_framer_formal
       a_header_byte : assert (!out_active || &header_lane_ok);
     end
   end
-`else
-  // Lengths and beat shapes
-  always_ff @(posedge i_clk) begin
-    if (started_r && i_rst_n) begin
-      a_offset_pairs : assert (!header_start || hdr.ctrl.offset == offset);
-      a_merger_bytes : assert (!(watching && in_done && mid_done) || mid_bytes == mid_expect);
-      a_frame_bytes :
-      assert (!(watching && in_done && mid_done && out_done) || out_bytes == out_expect);
-      a_full_beats : assert (!(m_tvalid && !m_tlast) || &m_tkeep);
-      a_empty_alone : assert (!(beat_valid && beat.last && beat.count == '0) || !mid_open);
-      a_drop_alone : assert (!frame_event.drop || !out_open);
-      a_last_keep :
-      assert (!(m_tvalid && m_tlast) || (m_tkeep[0] && (m_tkeep & (m_tkeep + 64'd1)) == 64'd0));
-    end
-  end
 
+`else
   // Reach a checked packet, a packet cut at MAX_LEN and a dropped one
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
