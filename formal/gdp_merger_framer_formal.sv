@@ -330,7 +330,6 @@ module gdp_merger_framer_formal
     end
   end
 
-`ifndef GDP_FORMAL_PROGRESS
   // Lengths and beat shapes
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
@@ -661,8 +660,6 @@ module gdp_merger_framer_formal
           : !u_framer.head.drop));
     end
   end
-
-`endif
 
 `ifdef GDP_FORMAL_PROGRESS
   // A beat leaves the merger or the block, or an empty packet is dropped, within OUT_BOUND
