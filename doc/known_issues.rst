@@ -37,20 +37,17 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        removing global routing overflow after an hour and was stopped. The
        second run uses 4 lanes at 25 % utilization and had not finished
        routing when this list was written
-   * - The merger and framer proofs are bounded
-     - ``merger_count``, ``merger_data`` and ``merger_progress`` reach depths 8,
-       7 and 18 in ``make formal``. abc pdr did not close the count or the
-       progress proof within 4 minutes at full width. A k-induction of
-       ``merger_count`` at depth 4, with the byte counts left out and 29 trial
-       lemmas on the framer buffer, the header queue and the merger's phase
-       registers, still failed on ``a_empty_alone``. The lemmas do not yet
-       tie the merger's payload phase to its input side, which can already be
-       on the next packet, and none relates the merged byte count to the
-       tokens in the skid buffer and the carry register. The trial lemmas are
-       not part of the harness. The base case at depth 10 did not finish
-       within the 300 s limit, so such an induction must close at depth 8 or
-       less. Longer orderings of packets are checked only in
-       simulation, by the concurrent twins and the scoreboard
+   * - The merger data proof is bounded
+     - ``merger_data`` reaches depth 7 in ``make formal``, while
+       ``merger_count`` and ``merger_progress`` are k-inductions. A k-induction
+       of ``merger_data`` at depth 2, with the ``merger_count`` lemmas as
+       assumptions and five trial lemmas on bit 0 of every lane of the watched
+       packet's skid tokens, carry register and framer entries, did not finish
+       within 400 s with bitwuzla or 300 s with boolector. The solver did not
+       answer the induction step, which takes the 512-bit merge, rotation and
+       framer buffer from a free state. The trial lemmas are not part of the
+       harness. Byte placement over longer orderings of packets is checked only
+       in simulation, by the concurrent twins and the scoreboard
    * - Crossbar, updater, packet pipeline and tables over their budget rows
      - ``make synth`` gives 15,304 um2 for the crossbar (row 11,500), 6,891
        for the updater with its masked sums (row 4,500), 7,175 for

@@ -443,7 +443,7 @@ answered sat to an unsat bit-vector query from the merger harness (a 64-bit
        full and the last has lanes 0 to n - 1. A zero-byte merger beat and a
        drop never come in the middle of a packet
      - smtbmc
-     - bounded, depth 8
+     - unbounded, k-induction depth 3
      - At most 2 packets announced and not yet through their header, input
        packets of at most 3 beats, last-beat byte enables on lanes 0 to n - 1,
        one MAX_LEN per run
@@ -454,17 +454,25 @@ answered sat to an unsat bit-vector query from the merger harness (a 64-bit
      - bounded, depth 7
      - As ``merger_count``. Data carries one marked header byte and one marked
        payload byte in bit 0 and zero elsewhere. P, H and the last-beat byte
-       count are multiples of 16 (the count 16, 32, 48 or 64)
+       count are multiples of 16 (the count 16, 32, 48 or 64). The task also
+       checks the ``merger_count`` properties and lemmas to the same depth
    * - ``merger_progress``
      - A beat moves from the merger to the framer or out of the block, or an
        empty packet is dropped, within 8 cycles counted while the header
        source and the payload source both offer and the sink was ready in one
        of the last 3 cycles
      - smtbmc
-     - bounded, depth 18
+     - unbounded, k-induction depth 10, with the lemmas of
+       ``merger_prog_lemmas`` as assumptions
      - At most 4 packets announced and not yet through their header, input
        packets of at most 8 beats, last-beat byte enables on lanes 0 to n - 1,
        one MAX_LEN per run
+   * - ``merger_prog_lemmas``
+     - The ``merger_count`` properties and lemmas in the ``merger_progress``
+       harness
+     - smtbmc
+     - unbounded, k-induction depth 3
+     - As ``merger_progress``
    * - ``apb_write``
      - A COMMIT that passes rules R1 to R5 and writes the table entry is
        reachable
@@ -482,13 +490,17 @@ answered sat to an unsat bit-vector query from the merger harness (a 64-bit
      - cover, depth 8 to 14
      - As the matching proof
 
-The merger and framer proofs are bounded, for the reasons given in
-``known_issues.rst``. A passed COMMIT needs all 32 staged slots written after
-reset, so ``apb_write`` first reaches it in step 68. The task checks that step
-only (``skip 68``), because proving the earlier steps unreachable takes longer
-than finding the trace. It also has the master write the slots in order,
-because with a free order the solver did not find the trace within the 240 s
-limit.
+``merger_data`` is bounded, for the reasons given in ``known_issues.rst``.
+``merger_progress`` turns every lemma into an assumption and keeps
+``a_out_progress`` as its only assertion. This is sound because
+``merger_prog_lemmas`` proves the same lemmas on the same harness with the same
+parameters, and ``make formal`` fails unless both pass.
+
+A passed COMMIT needs all 32 staged slots written after reset, so ``apb_write``
+first reaches it in step 68. The task checks that step only (``skip 68``),
+because proving the earlier steps unreachable takes longer than finding the
+trace. It also has the master write the slots in order, because with a free
+order the solver did not find the trace within the 240 s limit.
 
 The induction lemmas name a few registers inside the units:
 ``wr_addr_r``, ``rd_addr_r`` and ``mem_r`` of ``gdp_fifo``, ``stage_slot_r``
@@ -503,8 +515,51 @@ response lemmas and the APB master assumptions are written once, in the
 observer ``formal/gdp_apb_port_formal.sv``, which both harnesses instantiate.
 Each lemma is an assertion that is proved with the rest.
 
-Every property also stands as a concurrent assertion in a bind file under
-``dv/sva/``, with the same name, and runs in Verilator under ``make test``.
+The ``merger_count`` lemmas follow every packet through the open-packet
+counters of ``gdp_merger_framer_track`` (header, input, merger output and
+block output), and the watched packet through the byte counts and the
+packets ahead of it on each side. They name these registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Unit
+     - Registers
+   * - ``gdp_payload_merger``
+     - ``skid_level_r``, the ``first``, ``last`` and ``count`` fields of
+       ``skid_head_r`` and ``skid_second_r``, ``in_active_r``, ``drop_r``,
+       ``started_r``, ``s_tready_r``, ``active_r``, ``hdr_phase_r``,
+       ``hdr_index_r``, ``lead_r``, ``ended_r``, ``ctrl_r`` and
+       ``carry_count_r``, and the offset queue's ``gdp_fifo`` registers
+   * - ``gdp_out_framer``
+     - ``first_r``, ``discard_r``, ``room_r``, ``fill_r``, ``wr_ptr_r``,
+       ``rd_ptr_r``, ``tvalid_r`` and the ``last``, ``drop``, ``count`` and
+       ``err.trunc`` fields of the two buffer entries
+   * - ``gdp_merger_framer_track``
+     - The open-packet counters, the counts of packets ahead of the watched
+       one, its done flags and its header, input, merged and sent byte counts
+
+The lemmas that carry the proof say that the packets finished on the input and
+not at the merger output are those with a last token in the skid buffer, plus
+one while ``ended_r`` is set, and that the watched packet's skid tokens and
+carry hold the counts that its input byte count implies. The number of tokens
+that the merger has taken for the watched packet is then its merged byte count
+over 64, less the beats that carry header only, so the byte count of its last
+beat follows. On the framer side, the sent byte count plus the watched packet's
+buffer entries equals its merged byte count cut at MAX_LEN, and ``room_r`` is
+MAX_LEN less the merged byte count. Seven lemmas concern only the harness's own
+models of the header source and the payload source (``a_level_range``,
+``a_hdr_open``, ``a_queue_len``, ``a_hdr_index_range``, ``a_watch_queue``,
+``a_input_beats`` and ``a_watch_limit``) and have no twin.
+
+Every property and every lemma that names the design also stands as a
+concurrent assertion in a bind file under ``dv/sva/``, with the same name, and
+runs in Verilator under ``make test``. A merger twin that reads the header
+control does so only while ``i_hdr_valid`` is high, because the header source
+in ``gdp_top`` presents no control between beats, and it takes MAX_LEN from
+the observer's sample at the first merged beat, because ``gdp_top`` lets
+MAX_LEN change between packets.
 
 .. list-table::
    :header-rows: 1
@@ -534,7 +589,7 @@ each followed packet against the bytes recorded at their input handshakes,
 where the proof checks every lane against the marked bytes.
 
 The last run of ``make formal`` (``JOBS=2``, on 8 cores shared with other
-runs) gave the results below, about 5 minutes in all.
+runs) gave the results below, about 2.6 minutes in all.
 
 .. list-table::
    :header-rows: 1
@@ -545,46 +600,49 @@ runs) gave the results below, about 5 minutes in all.
      - Time (s)
    * - ``fifo_full``
      - PASS
-     - 1.7
+     - 1.1
    * - ``fifo_odd``
      - PASS
-     - 15.9
+     - 10.1
    * - ``fifo_cover``
      - PASS
-     - 1.4
+     - 0.8
    * - ``xbar_beats``
      - PASS
-     - 23.4
+     - 17.1
    * - ``xbar_cover``
      - PASS
-     - 19.9
+     - 13.4
    * - ``apb_commit``
      - PASS
-     - 42.6
+     - 26.4
    * - ``apb_cover``
      - PASS
-     - 28.1
+     - 18.1
    * - ``apb_write``
      - PASS
-     - 92.1
+     - 72.9
    * - ``table_bank``
      - PASS
-     - 24.8
+     - 16.8
    * - ``table_cover``
      - PASS
-     - 5.3
+     - 4.1
    * - ``merger_count``
      - PASS
-     - 124.7
+     - 11.2
    * - ``merger_data``
      - PASS
-     - 75.1
+     - 78.9
+   * - ``merger_prog_lemmas``
+     - PASS
+     - 12.5
    * - ``merger_progress``
      - PASS
-     - 72.5
+     - 10.0
    * - ``merger_cover``
      - PASS
-     - 23.4
+     - 19.4
 
 Choices made where the specification is open
 --------------------------------------------
