@@ -45,9 +45,11 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        packet's skid tokens, carry register and framer entries, did not finish
        within 400 s with bitwuzla or 300 s with boolector. The solver did not
        answer the induction step, which takes the 512-bit merge, rotation and
-       framer buffer from a free state. The trial lemmas are not part of the
-       harness. Byte placement over longer orderings of packets is checked only
-       in simulation, by the concurrent twins and the scoreboard
+       framer buffer from a free state. abc pdr with the ``merger_count``
+       lemmas as assumptions was still at frame 5 after 6 minutes. The trial
+       lemmas are not part of the harness. Byte placement over longer orderings
+       of packets is checked only in simulation, by the concurrent twins and
+       the scoreboard
    * - Crossbar, updater, packet pipeline and tables over their budget rows
      - ``make synth`` gives 15,304 um2 for the crossbar (row 11,500), 6,891
        for the updater with its masked sums (row 4,500), 7,175 for
