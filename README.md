@@ -58,7 +58,7 @@ plan review in `doc/design_review.rst` and the open items in
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth` |
 | RTL lines and branches hit | 90 % each | 860 of 860 lines, 250 of 250 branches, 3 constant functions and 1 layout-only branch excluded | `make coverage` |
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage` |
-| Proofs and covers | pass, each with its depth | 14 of 14 (see below) | `make formal` |
+| Proofs and covers | pass, each with its depth | 15 of 15 (see below) | `make formal` |
 | Planted faults | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
 
 The proofs, with what was reduced, are listed in `doc/testplan.rst`:
@@ -69,8 +69,10 @@ The proofs, with what was reduced, are listed in `doc/testplan.rst`:
 | `xbar_beats` | `gdp_hdr_xbar`: beats per head, first and last flags, control, head taken with the last beat | unbounded (pdr) |
 | `apb_commit` | `gdp_apb_regs`: PREADY bound, table written only by a passed COMMIT into the shadow bank | unbounded (k-induction depth 8) |
 | `table_bank` | `gdp_apb_regs` with `gdp_prog_table`: a packet's word comes from the bank active at its handshake | unbounded (k-induction depth 5) |
-| `apb_write` | `gdp_apb_regs`: a COMMIT that passes every rule and writes the table is reachable | cover, step 68 |
-| `merger_count`, `merger_data`, `merger_progress` | `gdp_payload_merger` with `gdp_out_framer`: lengths, order, bytes, progress within 8 cycles | bounded, depths 8, 7 and 18 |
+| `apb_write` | `gdp_apb_regs`: a COMMIT that passes every rule and writes the table is reachable | cover, step 69 |
+| `merger_count` | `gdp_payload_merger` with `gdp_out_framer`: lengths and order of the packets | unbounded (k-induction depth 3) |
+| `merger_prog_lemmas`, `merger_progress` | the same pair at a queue of 4 and 8 beats a packet: the lemmas, then a beat leaves within 8 cycles with the lemmas assumed | unbounded (k-induction depths 3 and 10) |
+| `merger_data` | the same pair: every byte in its place | bounded, depth 7 |
 
 Area by unit from `make synth`, against the plan's budget rows. Before is the
 design with the stage-register gates only, after adds the gates of the merger
