@@ -115,14 +115,20 @@ pnr:
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE)
 
 # Time a laid-out unit again against the current constraints
+# PNR_STAGE=grt times the database after global routing, with its estimated wires, when
+# detailed routing has not finished.
+PNR_STAGE ?= final
+
 pnr-sta:
-	@echo "pnr-sta: $(UNIT) at $(UNIT_SIZE) size in $(PNR_WORK)"
-	@rm -f $(PNR_REPORTS)/6_sta.rpt $(PNR_REPORTS)/6_sta_paths.rpt
+	@echo "pnr-sta: $(UNIT) at $(UNIT_SIZE) size in $(PNR_WORK), $(PNR_STAGE) database"
+	@rm -f $(PNR_REPORTS)/sta_$(PNR_STAGE).rpt $(PNR_REPORTS)/sta_$(PNR_STAGE)_paths.rpt
 	GDP_SDC=$(CURDIR)/syn/pnr/constraint.sdc \
-	  GDP_CORNERS_RPT=$(PNR_REPORTS)/6_sta.rpt GDP_PATHS_RPT=$(PNR_REPORTS)/6_sta_paths.rpt \
-	  $(PNR_FLOW) GUI_TIMING=1 open_final < syn/pnr/corners.tcl > $(PNR_WORK)/sta.log 2>&1
+	  GDP_CORNERS_RPT=$(PNR_REPORTS)/sta_$(PNR_STAGE).rpt \
+	  GDP_PATHS_RPT=$(PNR_REPORTS)/sta_$(PNR_STAGE)_paths.rpt \
+	  $(PNR_FLOW) GUI_TIMING=1 open_$(PNR_STAGE) < syn/pnr/corners.tcl \
+	  > $(PNR_WORK)/sta_$(PNR_STAGE).log 2>&1
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE) \
-	  --corners 6_sta.rpt
+	  --corners sta_$(PNR_STAGE).rpt --stage $(PNR_STAGE)
 
 # Simulate a synthesized netlist at gate level
 GLS_NETLIST ?= $(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v

@@ -143,6 +143,8 @@ def main():
     parser.add_argument("--unit", required=True)
     parser.add_argument("--size", default="full")
     parser.add_argument("--corners", default="6_corners.rpt", help="timing by corner report")
+    parser.add_argument("--stage", default="final", choices=["final", "grt"],
+                        help="database the timing comes from")
     options = parser.parse_args()
     reports = os.path.join(options.work, "reports", "asap7", options.unit, options.size)
     logs = os.path.join(options.work, "logs", "asap7", options.unit, options.size)
@@ -150,11 +152,13 @@ def main():
 
     # Read every report, a missing one fails the run
     failures = []
+    routed = options.stage == "final"
     try:
         cells, synth_area = synth_figures(os.path.join(reports, "synth_stat.txt"), options.unit)
-        area, utilization = final_area(os.path.join(logs, "6_report.log"))
-        placed = final_cells(os.path.join(logs, "6_report.log"))
-        drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
+        if routed:
+            area, utilization = final_area(os.path.join(logs, "6_report.log"))
+            placed = final_cells(os.path.join(logs, "6_report.log"))
+            drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
         slacks, unrouted, gates, enables = corner_figures(os.path.join(reports, options.corners))
     except ReportError as error:
         print("pnr report: %s" % error)
@@ -164,16 +168,20 @@ def main():
     setup = slacks[("WC", "setup")][0]
     hold = slacks[("BC", "hold")][0]
     print("cells after synthesis    %d (%.1f um2)" % (cells, synth_area))
-    print("cells after layout       %d (fill and tap cells left out)" % placed)
-    print("design area              %.1f um2 at %.0f%% utilization" % (area, utilization))
+    if routed:
+        print("cells after layout       %d (fill and tap cells left out)" % placed)
+        print("design area              %.1f um2 at %.0f%% utilization" % (area, utilization))
+    else:
+        print("timing after global routing, with estimated wires, no routed result")
     for (corner, check), (worst, total) in sorted(slacks.items()):
         print("%-5s slack at %-2s       worst %.1f ps, total negative %.1f ps"
               % (check, corner, worst, total))
     print("clock gates              %d" % gates)
     for (corner, check), (slack, start) in sorted(enables.items()):
         print("gate enable %-5s at %-2s worst %.1f ps from %s" % (check, corner, slack, start))
-    print("router DRC violations    %d" % drc)
-    print("unrouted nets            %d" % unrouted)
+    if routed:
+        print("router DRC violations    %d" % drc)
+        print("unrouted nets            %d" % unrouted)
 
     # Judge the figures
     if setup < 0:
@@ -184,13 +192,16 @@ def main():
         if slack < 0 and (corner, check) in (("WC", "setup"), ("BC", "hold")):
             failures.append("negative %s slack at a clock gate enable at %s (%.1f ps)"
                             % (check, corner, slack))
-    if drc:
+    if routed and drc:
         failures.append("%d router DRC violations" % drc)
-    if unrouted:
+    if routed and unrouted:
         failures.append("%d unrouted nets" % unrouted)
     for failure in failures:
         print("pnr report: %s" % failure)
-    print("pnr report: %s" % ("FAIL" if failures else "PASS"))
+    verdict = "FAIL" if failures else "PASS"
+    if not routed:
+        verdict += ", timing after global routing only"
+    print("pnr report: %s" % verdict)
     return 1 if failures else 0
 
 
