@@ -107,7 +107,7 @@ plan.
        gates. The crossbar's X1 and X2 registers, the merger's skid head,
        second skid entry and carry beat, and the framer's two buffer entries
        are gated on their load enables
-     - ``make synth`` area by unit (37,374 um2 in all, against 41,252 um2
+     - ``make synth`` area by unit (37,454 um2 in all, against 41,252 um2
        before the gates), and every top-level test in ``make test`` runs
        through the gates. ``make pnr`` times the gate enables on their own
        after clock tree synthesis, at both corners. The merger, decoder and

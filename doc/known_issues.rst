@@ -49,10 +49,10 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        of packets is checked only in simulation, by the concurrent twins and
        the scoreboard
    * - Crossbar, updater, packet pipeline and tables over their budget rows
-     - ``make synth`` gives 15,304 um2 for the crossbar (row 11,500), 6,891
-       for the updater with its masked sums (row 4,500), 7,175 for
-       ``gdp_pkt_pipe`` (row 6,000) and 3,035 for the tables and APB (row
-       2,800). The block total of 37,374 um2 meets the 40,000 um2 target
+     - ``make synth`` gives 15,304 um2 for the crossbar (row 11,500), 6,875
+       for the updater with its masked sums (row 4,500), 7,236 for
+       ``gdp_pkt_pipe`` (row 6,000) and 3,022 for the tables and APB (row
+       2,800). The block total of 37,454 um2 meets the 40,000 um2 target
        because the margin row and the smaller units absorb the difference
    * - The gate-level top-level run is short
      - ``make gls`` runs the smoke and known-answer tests on the netlist with

@@ -53,8 +53,8 @@ plan review in `doc/design_review.rst` and the open items in
 |---|---|---|---|
 | Latency, PHV handshake to first output beat | fixed, at most 12 cycles | 10 cycles for P of 0, 63, 64, 132, 255 and H of 0, 42, 64, 192 | `make test` (`top/latency`) |
 | Idle output cycles, back-to-back packets, 64 to 9,216 bytes, 0 to 128 pushed | 0 | 0 in 700,801 beats | `make test` (`top/zero_idle`) |
-| Cell area, the 16 program table tiles included | under 40,000 um2 | 37,374 um2 | `make synth` |
-| Setup slack at 3.125 ns, slow corner, before placement | no negative slack | worst 740 ps (`o_phv_ready` against its 40 % output budget), 1,248 ps register to register | `make synth` |
+| Cell area, the 16 program table tiles included | under 40,000 um2 | 37,454 um2 | `make synth` |
+| Setup slack at 3.125 ns, slow corner, before placement | no negative slack | worst 729 ps (`o_phv_ready` against its 40 % output budget), 1,235 ps register to register | `make synth` |
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth` |
 | RTL lines and branches hit | 90 % each | 860 of 860 lines, 250 of 250 branches, 3 constant functions and 1 layout-only branch excluded | `make coverage` |
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage` |
@@ -82,13 +82,13 @@ response and the packet pipeline as a unit of its own:
 | Unit | Before (um2) | After (um2) | Budget (um2) |
 |---|---|---|---|
 | `gdp_hdr_xbar` | 15,296 | 15,304 | 11,500 |
-| `gdp_pkt_pipe` (before: the top's own logic) | 6,794 | 7,175 | 6,000 |
-| `gdp_field_updater` with its three masked sums | 6,924 | 6,891 | 4,500 |
-| Tables and APB (`gdp_rf_1r1w` tiles, `gdp_apb_regs`, `gdp_prog_table`) | 2,986 | 3,035 | 2,800 |
+| `gdp_pkt_pipe` (before: the top's own logic) | 6,794 | 7,236 | 6,000 |
+| `gdp_field_updater` with its three masked sums | 6,924 | 6,875 | 4,500 |
+| Tables and APB (`gdp_rf_1r1w` tiles, `gdp_apb_regs`, `gdp_prog_table`) | 2,986 | 3,022 | 2,800 |
 | `gdp_valid_decoder` | 2,633 | 2,674 | 2,800 |
-| `gdp_payload_merger` | 1,941 | 1,765 | 2,500 |
+| `gdp_payload_merger` | 1,941 | 1,812 | 2,500 |
 | `gdp_out_framer` | 735 | 532 | 1,500 |
-| Block | 37,309 | 37,374 | 40,000 |
+| Block | 37,309 | 37,454 | 40,000 |
 
 Timing before placement uses ideal clocks, no wire load and no reset paths, so
 it is only a first check. The layout results are in the section below.
@@ -101,7 +101,7 @@ at 3.125 ns with both corners (WC for setup, BC for hold). The SDC gives every
 port of a unit its own minimum and maximum delay from what drives or loads it
 in the block. `syn/pnr_report.py` then fails on a missing report or section,
 an unrouted net, a router DRC violation or negative slack, and it reports the
-enables of the clock gates on their own. The whole block (about 284,000 cells
+enables of the clock gates on their own. The whole block (285,201 cells
 after synthesis) is too large to lay out at once, so each unit runs alone. A
 unit under 40,000 cells runs at full size, and the register file runs with the
 program table and its 16 `fakeregfile_32x46` tiles as macros
