@@ -44,20 +44,41 @@ def say(text):
     print("gls: " + text, flush=True)
 
 
-def run(command, log, timeout, cwd=ROOT):
-    """Run one command into its log, return (status, output)."""
+def run(command, log, timeout, prefix=None):
+    """Run one command into its log, echo the lines that start with prefix, return (status,
+    output)."""
     say("running %s" % " ".join(os.path.relpath(word, ROOT) if word.startswith(ROOT) else word
                                 for word in command[:3]) + (" ..." if len(command) > 3 else ""))
-    try:
-        done = subprocess.run(command, cwd=cwd, capture_output=True, text=True, timeout=timeout)
-        output = done.stdout + done.stderr
-        status = done.returncode
-    except subprocess.TimeoutExpired:
-        output = "gls: time-out after %d s\n" % timeout
-        status = -1
+    lines = []
+    timed_out = []
     with open(log, "w") as handle:
-        handle.write("$ " + " ".join(command) + "\n" + output)
-    return status, output
+        handle.write("$ " + " ".join(command) + "\n")
+        process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True)
+
+        # Kill a run that outlives the time limit, even when it prints nothing
+        def stop():
+            timed_out.append(True)
+            process.kill()
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        try:
+            for line in process.stdout:
+                handle.write(line)
+                handle.flush()
+                lines.append(line)
+                if prefix and line.startswith(prefix):
+                    print("  " + line.rstrip(), flush=True)
+            status = process.wait()
+        finally:
+            timer.cancel()
+        if timed_out:
+            handle.write("gls: time-out after %d s\n" % timeout)
+    if timed_out:
+        say("time-out after %d s" % timeout)
+        status = status or -1
+    return status, "".join(lines)
 
 
 def prepare_cells(cell_dir, build, folder="cells", for_verilator=False):
@@ -125,42 +146,6 @@ def check_netlist(netlist):
     return names
 
 
-def stream(command, log, timeout, prefix):
-    """Run one command into its log and echo its lines that start with prefix."""
-    say("running %s" % " ".join(os.path.relpath(word, ROOT) if word.startswith(ROOT) else word
-                                for word in command))
-    lines = []
-    timed_out = []
-    with open(log, "w") as handle:
-        handle.write("$ " + " ".join(command) + "\n")
-        process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE,
-                                   stderr=subprocess.STDOUT, text=True)
-
-        # Kill a run that outlives the time limit, even when it prints nothing
-        def stop():
-            timed_out.append(True)
-            process.kill()
-
-        timer = threading.Timer(timeout, stop)
-        timer.start()
-        try:
-            for line in process.stdout:
-                handle.write(line)
-                handle.flush()
-                lines.append(line)
-                if line.startswith(prefix):
-                    print("  " + line.rstrip(), flush=True)
-            status = process.wait()
-        finally:
-            timer.cancel()
-        if timed_out:
-            handle.write("gls: time-out after %d s\n" % timeout)
-    if timed_out:
-        say("time-out after %d s" % timeout)
-        status = status or -1
-    return status, "".join(lines)
-
-
 def icarus_check(build, models, netlist, name, top, testbench, prefix, timeout):
     """Compile one testbench on the netlist in Icarus and run it."""
     binary = os.path.join(build, top + ".vvp")
@@ -175,8 +160,8 @@ def icarus_check(build, models, netlist, name, top, testbench, prefix, timeout):
         return False
     say("compiled in %.0f s" % (time.time() - start))
     start = time.time()
-    status, output = stream(["vvp", "-n", binary], os.path.join(build, name + ".log"), timeout,
-                            prefix)
+    status, output = run(["vvp", "-n", binary], os.path.join(build, name + ".log"), timeout,
+                         prefix)
     ok, summary = run_tests.verdict(status, output, SUMMARY)
     figure = ("%s passed, %s failed" % summary) if summary else "no summary line"
     say("%s: %s, status %d, %.0f s" % (name, figure, status, time.time() - start))
