@@ -48,40 +48,40 @@ module tb_gls_traffic;
   localparam integer ETH_LEN = 14;
   localparam integer ETH_INDEX = 0;
 
-  reg clk;
-  reg rst_n;
-  reg test_enable;
-  reg phv_valid;
-  reg [PHV_W-1:0] phv_data;
-  reg [31:0] phv_bitmap;
-  reg [3:0] phv_prog;
-  reg [7:0] phv_offset;
-  reg [15:0] phv_l4_csum;
-  reg [15:0] phv_l4_sum;
-  reg s_tvalid;
-  reg [BEAT_W-1:0] s_tdata;
-  reg [BEAT_BYTES-1:0] s_tkeep;
-  reg s_tlast;
-  reg s_tuser;
-  reg m_tready;
-  reg psel;
-  reg penable;
-  reg pwrite;
-  reg [11:0] paddr;
-  reg [31:0] pwdata;
-  reg [3:0] pstrb;
-  reg [2:0] pprot;
+  reg i_clk;
+  reg i_rst_n;
+  reg i_test_enable;
+  reg i_phv_valid;
+  reg [PHV_W-1:0] i_phv_data;
+  reg [31:0] i_phv_bitmap;
+  reg [3:0] i_phv_prog;
+  reg [7:0] i_phv_offset;
+  reg [15:0] i_phv_l4_csum;
+  reg [15:0] i_phv_l4_sum;
+  reg i_s_tvalid;
+  reg [BEAT_W-1:0] i_s_tdata;
+  reg [BEAT_BYTES-1:0] i_s_tkeep;
+  reg i_s_tlast;
+  reg i_s_tuser;
+  reg i_m_tready;
+  reg i_psel;
+  reg i_penable;
+  reg i_pwrite;
+  reg [11:0] i_paddr;
+  reg [31:0] i_pwdata;
+  reg [3:0] i_pstrb;
+  reg [2:0] i_pprot;
 
-  wire phv_ready;
-  wire s_tready;
-  wire m_tvalid;
-  wire [BEAT_W-1:0] m_tdata;
-  wire [BEAT_BYTES-1:0] m_tkeep;
-  wire m_tlast;
-  wire m_tuser;
-  wire [31:0] prdata;
-  wire pready;
-  wire pslverr;
+  wire o_phv_ready;
+  wire o_s_tready;
+  wire o_m_tvalid;
+  wire [BEAT_W-1:0] o_m_tdata;
+  wire [BEAT_BYTES-1:0] o_m_tkeep;
+  wire o_m_tlast;
+  wire o_m_tuser;
+  wire [31:0] o_prdata;
+  wire o_pready;
+  wire o_pslverr;
 
   // Monitor state
   reg checking;
@@ -117,46 +117,12 @@ module tb_gls_traffic;
   reg [31:0] read_value;
   reg read_error;
 
-  gdp_top dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_test_enable(test_enable),
-      .i_phv_valid  (phv_valid),
-      .o_phv_ready  (phv_ready),
-      .i_phv_data   (phv_data),
-      .i_phv_bitmap (phv_bitmap),
-      .i_phv_prog   (phv_prog),
-      .i_phv_offset (phv_offset),
-      .i_phv_l4_csum(phv_l4_csum),
-      .i_phv_l4_sum (phv_l4_sum),
-      .i_s_tvalid   (s_tvalid),
-      .o_s_tready   (s_tready),
-      .i_s_tdata    (s_tdata),
-      .i_s_tkeep    (s_tkeep),
-      .i_s_tlast    (s_tlast),
-      .i_s_tuser    (s_tuser),
-      .o_m_tvalid   (m_tvalid),
-      .i_m_tready   (m_tready),
-      .o_m_tdata    (m_tdata),
-      .o_m_tkeep    (m_tkeep),
-      .o_m_tlast    (m_tlast),
-      .o_m_tuser    (m_tuser),
-      .i_psel       (psel),
-      .i_penable    (penable),
-      .i_pwrite     (pwrite),
-      .i_paddr      (paddr),
-      .i_pwdata     (pwdata),
-      .i_pstrb      (pstrb),
-      .i_pprot      (pprot),
-      .o_prdata     (prdata),
-      .o_pready     (pready),
-      .o_pslverr    (pslverr)
-  );
+  gdp_top dut (.*);
 
   // Run the clock
   initial begin
-    clk = 1'b0;
-    forever #(PERIOD / 2) clk = ~clk;
+    i_clk = 1'b0;
+    forever #(PERIOD / 2) i_clk = ~i_clk;
   end
 
   // Stop a hung run
@@ -186,7 +152,9 @@ module tb_gls_traffic;
       for (bit_index = 0; bit_index < width; bit_index = bit_index + 1)
       if ($isunknown(value[bit_index])) unknown = unknown + 1;
       if (x_count <= 20)
-        $display("gls traffic: cycle %0d, %0s has %0d unknown bits of %0d", cycle, name, unknown, width);
+        $display(
+            "gls traffic: cycle %0d, %0s has %0d unknown bits of %0d", cycle, name, unknown, width
+        );
     end
   endtask
 
@@ -194,42 +162,42 @@ module tb_gls_traffic;
   // Outputs are sampled a quarter period after the falling edge, when the inputs driven at that
   // edge have settled and before the rising edge that takes a transfer.
   always begin
-    @(negedge clk);
+    @(negedge i_clk);
     #(PERIOD / 4);
     if (checking) begin
-      if ($isunknown(phv_ready)) note_x("o_phv_ready", 1, phv_ready);
-      if ($isunknown(s_tready)) note_x("o_s_tready", 1, s_tready);
-      if ($isunknown(m_tvalid)) note_x("o_m_tvalid", 1, m_tvalid);
-      if ($isunknown(m_tlast)) note_x("o_m_tlast", 1, m_tlast);
-      if ($isunknown(m_tuser)) note_x("o_m_tuser", 1, m_tuser);
-      if ($isunknown(pready)) note_x("o_pready", 1, pready);
-      if ($isunknown(pslverr)) note_x("o_pslverr", 1, pslverr);
-      if (m_tvalid === 1'b1) begin
-        if ($isunknown(m_tdata)) note_x("o_m_tdata", BEAT_W, m_tdata);
-        if ($isunknown(m_tkeep)) note_x("o_m_tkeep", BEAT_BYTES, m_tkeep);
+      if ($isunknown(o_phv_ready)) note_x("o_phv_ready", 1, o_phv_ready);
+      if ($isunknown(o_s_tready)) note_x("o_s_tready", 1, o_s_tready);
+      if ($isunknown(o_m_tvalid)) note_x("o_m_tvalid", 1, o_m_tvalid);
+      if ($isunknown(o_m_tlast)) note_x("o_m_tlast", 1, o_m_tlast);
+      if ($isunknown(o_m_tuser)) note_x("o_m_tuser", 1, o_m_tuser);
+      if ($isunknown(o_pready)) note_x("o_pready", 1, o_pready);
+      if ($isunknown(o_pslverr)) note_x("o_pslverr", 1, o_pslverr);
+      if (o_m_tvalid === 1'b1) begin
+        if ($isunknown(o_m_tdata)) note_x("o_m_tdata", BEAT_W, o_m_tdata);
+        if ($isunknown(o_m_tkeep)) note_x("o_m_tkeep", BEAT_BYTES, o_m_tkeep);
       end
 
       // Count unknown data while no beat is offered
-      if (m_tvalid === 1'b0) begin
+      if (o_m_tvalid === 1'b0) begin
         if (!first_beat_seen) begin
           idle_before = idle_before + 1;
-          if ($isunknown(m_tdata)) data_x_before = data_x_before + 1;
-          if ($isunknown(m_tkeep)) keep_x_before = keep_x_before + 1;
+          if ($isunknown(o_m_tdata)) data_x_before = data_x_before + 1;
+          if ($isunknown(o_m_tkeep)) keep_x_before = keep_x_before + 1;
         end else begin
           idle_after = idle_after + 1;
-          if ($isunknown(m_tdata)) data_x_after = data_x_after + 1;
-          if ($isunknown(m_tkeep)) keep_x_after = keep_x_after + 1;
+          if ($isunknown(o_m_tdata)) data_x_after = data_x_after + 1;
+          if ($isunknown(o_m_tkeep)) keep_x_after = keep_x_after + 1;
         end
       end
 
       // Capture the beat taken at the next rising edge
-      if (m_tvalid === 1'b1 && m_tready === 1'b1) begin
+      if (o_m_tvalid === 1'b1 && i_m_tready === 1'b1) begin
         first_beat_seen = 1'b1;
         if (beats < MAX_BEATS) begin
-          beat_data[beats] = m_tdata;
-          beat_keep[beats] = m_tkeep;
-          beat_last[beats] = m_tlast;
-          beat_user[beats] = m_tuser;
+          beat_data[beats] = o_m_tdata;
+          beat_keep[beats] = o_m_tkeep;
+          beat_last[beats] = o_m_tlast;
+          beat_user[beats] = o_m_tuser;
           beat_cycle[beats] = cycle;
           beats = beats + 1;
         end else begin
@@ -250,7 +218,8 @@ module tb_gls_traffic;
         failed = failed + 1;
         case_failed = case_failed + 1;
         $display("gls traffic:   %0s = 0x%h, expected 0x%h", what, seen, want);
-        if ($isunknown(seen)) $display("gls traffic:   %0s read in cycle %0d as %b", what, cycle, seen);
+        if ($isunknown(seen))
+          $display("gls traffic:   %0s read in cycle %0d as %b", what, cycle, seen);
       end
     end
   endtask
@@ -260,33 +229,33 @@ module tb_gls_traffic;
                      output error);
     integer waited;
     begin
-      @(negedge clk);
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = write;
-      paddr = address;
-      pwdata = data;
-      pstrb = 4'hF;
-      @(negedge clk);
-      penable = 1'b1;
-      waited  = 0;
+      @(negedge i_clk);
+      i_psel = 1'b1;
+      i_penable = 1'b0;
+      i_pwrite = write;
+      i_paddr = address;
+      i_pwdata = data;
+      i_pstrb = 4'hF;
+      @(negedge i_clk);
+      i_penable = 1'b1;
+      waited = 0;
       #(PERIOD / 4);
-      while (pready !== 1'b1 && waited < WAIT_CYCLES) begin
-        @(negedge clk);
+      while (o_pready !== 1'b1 && waited < WAIT_CYCLES) begin
+        @(negedge i_clk);
         #(PERIOD / 4);
         waited = waited + 1;
       end
-      rdata = prdata;
-      error = pslverr;
-      if (pready !== 1'b1) begin
+      rdata = o_prdata;
+      error = o_pslverr;
+      if (o_pready !== 1'b1) begin
         failed = failed + 1;
         case_failed = case_failed + 1;
         $display("gls traffic:   APB access to 0x%h got no o_pready in %0d cycles", address,
                  WAIT_CYCLES);
       end
-      @(negedge clk);
-      psel = 1'b0;
-      penable = 1'b0;
+      @(negedge i_clk);
+      i_psel = 1'b0;
+      i_penable = 1'b0;
     end
   endtask
 
@@ -321,25 +290,25 @@ module tb_gls_traffic;
   task automatic send_phv(input [3:0] prog, input [31:0] bitmap, input [7:0] offset);
     integer waited;
     begin
-      @(negedge clk);
-      phv_valid = 1'b1;
-      phv_prog = prog;
-      phv_bitmap = bitmap;
-      phv_offset = offset;
+      @(negedge i_clk);
+      i_phv_valid = 1'b1;
+      i_phv_prog = prog;
+      i_phv_bitmap = bitmap;
+      i_phv_offset = offset;
       waited = 0;
       #(PERIOD / 4);
-      while (phv_ready !== 1'b1 && waited < WAIT_CYCLES) begin
-        @(negedge clk);
+      while (o_phv_ready !== 1'b1 && waited < WAIT_CYCLES) begin
+        @(negedge i_clk);
         #(PERIOD / 4);
         waited = waited + 1;
       end
-      if (phv_ready !== 1'b1) begin
+      if (o_phv_ready !== 1'b1) begin
         failed = failed + 1;
         case_failed = case_failed + 1;
         $display("gls traffic:   PHV not taken in %0d cycles", WAIT_CYCLES);
       end
-      @(negedge clk);
-      phv_valid = 1'b0;
+      @(negedge i_clk);
+      i_phv_valid = 1'b0;
     end
   endtask
 
@@ -350,35 +319,35 @@ module tb_gls_traffic;
     integer waited;
     begin
       for (beat = 0; beat * BEAT_BYTES < length; beat = beat + 1) begin
-        @(negedge clk);
-        s_tvalid = 1'b1;
-        s_tdata  = '0;
-        s_tkeep  = '0;
+        @(negedge i_clk);
+        i_s_tvalid = 1'b1;
+        i_s_tdata  = '0;
+        i_s_tkeep  = '0;
         for (lane = 0; lane < BEAT_BYTES; lane = lane + 1) begin
           if (beat * BEAT_BYTES + lane < length) begin
-            s_tdata[8*lane+:8] = packet[beat*BEAT_BYTES+lane];
-            s_tkeep[lane] = 1'b1;
+            i_s_tdata[8*lane+:8] = packet[beat*BEAT_BYTES+lane];
+            i_s_tkeep[lane] = 1'b1;
           end
         end
-        s_tlast = (beat + 1) * BEAT_BYTES >= length;
-        waited  = 0;
+        i_s_tlast = (beat + 1) * BEAT_BYTES >= length;
+        waited = 0;
         #(PERIOD / 4);
-        while (s_tready !== 1'b1 && waited < WAIT_CYCLES) begin
-          @(negedge clk);
+        while (o_s_tready !== 1'b1 && waited < WAIT_CYCLES) begin
+          @(negedge i_clk);
           #(PERIOD / 4);
           waited = waited + 1;
         end
-        if (s_tready !== 1'b1) begin
+        if (o_s_tready !== 1'b1) begin
           failed = failed + 1;
           case_failed = case_failed + 1;
           $display("gls traffic:   payload beat %0d not taken in %0d cycles", beat, WAIT_CYCLES);
         end
       end
-      @(negedge clk);
-      s_tvalid = 1'b0;
-      s_tlast  = 1'b0;
-      s_tdata  = '0;
-      s_tkeep  = '0;
+      @(negedge i_clk);
+      i_s_tvalid = 1'b0;
+      i_s_tlast  = 1'b0;
+      i_s_tdata  = '0;
+      i_s_tkeep  = '0;
     end
   endtask
 
@@ -404,12 +373,12 @@ module tb_gls_traffic;
       waited = 0;
       while ((beats == 0 || beat_last[beats-1] !== 1'b1) && beats < MAX_BEATS &&
              waited < WAIT_CYCLES) begin
-        @(negedge clk);
+        @(negedge i_clk);
         waited = waited + 1;
       end
 
       // Wait a little longer for any beat that should not be there
-      repeat (20) @(negedge clk);
+      repeat (20) @(negedge i_clk);
 
       length = 0;
       mismatches = 0;
@@ -425,7 +394,8 @@ module tb_gls_traffic;
           want_keep[lane] = (beat * BEAT_BYTES + lane < expected_len);
           if (beat_keep[beat] !== want_keep) begin
             keep_errors = keep_errors + 1;
-            $display("gls traffic:   beat %0d tkeep %h, expected %h", beat, beat_keep[beat], want_keep);
+            $display("gls traffic:   beat %0d tkeep %h, expected %h", beat, beat_keep[beat],
+                     want_keep);
           end
           if (beat_last[beat] !== (beat == beats - 1)) begin
             keep_errors = keep_errors + 1;
@@ -447,8 +417,8 @@ module tb_gls_traffic;
             end
           end
         end
-        $display("gls traffic:   %0d beats, %0d bytes, tuser %b on the tlast beat in cycle %0d", beats,
-                 length, beat_user[beats-1], beat_cycle[beats-1]);
+        $display("gls traffic:   %0d beats, %0d bytes, tuser %b on the tlast beat in cycle %0d",
+                 beats, length, beat_user[beats-1], beat_cycle[beats-1]);
         if (beats == (expected_len + BEAT_BYTES - 1) / BEAT_BYTES && length == expected_len &&
             mismatches == 0 && keep_errors == 0 && extra_beats == 0 &&
             beat_user[beats-1] === want_user) begin
@@ -512,41 +482,42 @@ module tb_gls_traffic;
     keep_x_after = 0;
 
     // Hold reset with every valid low and known data
-    rst_n = 1'b0;
-    test_enable = 1'b0;
-    phv_valid = 1'b0;
-    s_tvalid = 1'b0;
-    m_tready = 1'b1;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
-    phv_bitmap = '0;
-    phv_prog = '0;
-    phv_offset = '0;
-    phv_l4_csum = '0;
-    phv_l4_sum = '0;
-    s_tdata = '0;
-    s_tkeep = '0;
-    s_tlast = 1'b0;
-    s_tuser = 1'b0;
+    i_rst_n = 1'b0;
+    i_test_enable = 1'b0;
+    i_phv_valid = 1'b0;
+    i_s_tvalid = 1'b0;
+    i_m_tready = 1'b1;
+    i_psel = 1'b0;
+    i_penable = 1'b0;
+    i_pwrite = 1'b0;
+    i_paddr = '0;
+    i_pwdata = '0;
+    i_pstrb = '0;
+    i_pprot = '0;
+    i_phv_bitmap = '0;
+    i_phv_prog = '0;
+    i_phv_offset = '0;
+    i_phv_l4_csum = '0;
+    i_phv_l4_sum = '0;
+    i_s_tdata = '0;
+    i_s_tkeep = '0;
+    i_s_tlast = 1'b0;
+    i_s_tuser = 1'b0;
 
     // Fill the PHV, with an Ethernet header in the Ethernet slot
-    for (index = 0; index < PHV_BYTES; index = index + 1) phv_data[8*index+:8] = index[7:0] ^ 8'h5A;
+    for (index = 0; index < PHV_BYTES; index = index + 1)
+    i_phv_data[8*index+:8] = index[7:0] ^ 8'h5A;
     for (index = 0; index < ETH_LEN; index = index + 1)
-    phv_data[8*(ETH_BASE+index)+:8] = {8'h02, 8'h00, 8'h00, 8'h00, 8'h00, 8'h01,
+    i_phv_data[8*(ETH_BASE+index)+:8] = {8'h02, 8'h00, 8'h00, 8'h00, 8'h00, 8'h01,
                                        8'h02, 8'h00, 8'h00, 8'h00, 8'h00, 8'h02,
                                        8'h08, 8'h00} >> (8 * (ETH_LEN - 1 - index));
 
     $display("gls traffic: %0d cycles of reset from X", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(posedge clk);
+    repeat (RESET_CYCLES) @(posedge i_clk);
 
     // Release reset away from the clock edge
-    @(negedge clk);
-    rst_n = 1'b1;
+    @(negedge i_clk);
+    i_rst_n  = 1'b1;
     checking = 1'b1;
 
     // Bring the block up
@@ -599,7 +570,7 @@ module tb_gls_traffic;
     make_packet(100, 8'h27);
     expected_len = ETH_LEN + 100 - 14;
     for (index = 0; index < MAX_BYTES; index = index + 1) begin
-      if (index < ETH_LEN) expected[index] = phv_data[8*(ETH_BASE+index)+:8];
+      if (index < ETH_LEN) expected[index] = i_phv_data[8*(ETH_BASE+index)+:8];
       else if (index < expected_len) expected[index] = packet[14+index-ETH_LEN];
       else expected[index] = 8'h00;
     end
@@ -614,20 +585,24 @@ module tb_gls_traffic;
     close_case("case 2");
 
     // Case 3: data outputs while no beat is offered
-    $display("gls traffic: case 3 (informative): o_m_tvalid low in %0d cycles before the first beat,",
-             idle_before);
-    $display("gls traffic:   o_m_tdata unknown in %0d of them, o_m_tkeep unknown in %0d", data_x_before,
-             keep_x_before);
+    $display(
+        "gls traffic: case 3 (informative): o_m_tvalid low in %0d cycles before the first beat,",
+        idle_before);
+    $display("gls traffic:   o_m_tdata unknown in %0d of them, o_m_tkeep unknown in %0d",
+             data_x_before, keep_x_before);
     $display("gls traffic:   after the first beat, o_m_tvalid low in %0d cycles,", idle_after);
-    $display("gls traffic:   o_m_tdata unknown in %0d of them, o_m_tkeep unknown in %0d", data_x_after,
-             keep_x_after);
+    $display("gls traffic:   o_m_tdata unknown in %0d of them, o_m_tkeep unknown in %0d",
+             data_x_after, keep_x_after);
 
     // Report
     checking = 1'b0;
-    $display("gls traffic: %0d cycles checked, %0d unknown outputs in checked cycles", cycle, x_count);
+    $display("gls traffic: %0d cycles checked, %0d unknown outputs in checked cycles", cycle,
+             x_count);
     if (x_count > 0)
       $display(
-          "gls traffic: first unknown output %0s in cycle %0d after reset", x_first_name, x_first_cycle
+          "gls traffic: first unknown output %0s in cycle %0d after reset",
+          x_first_name,
+          x_first_cycle
       );
     if (x_count > 0 && failed == 0) failed = 1;
     $display("gls traffic: %0d passed, %0d failed", passed, failed);
