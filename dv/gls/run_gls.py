@@ -150,8 +150,8 @@ def icarus_check(build, models, netlist, name, top, testbench, prefix, timeout):
     """Compile one testbench on the netlist in Icarus and run it."""
     binary = os.path.join(build, top + ".vvp")
     log = os.path.join(build, name + "-build.log")
-    command = ["iverilog", "-g2012", "-o", binary, "-s", top] + models + [
-        netlist, os.path.join(ROOT, testbench)]
+    command = ["iverilog", "-g2012", "-I", os.path.join(ROOT, "dv/gls"), "-o", binary, "-s",
+               top] + models + [netlist, os.path.join(ROOT, testbench)]
     start = time.time()
     status, output = run(command, log, timeout)
     if status != 0:
