@@ -110,11 +110,13 @@ plan.
      - ``make synth`` area by unit (37,454 um2 in all, against 41,252 um2
        before the gates), and every top-level test in ``make test`` runs
        through the gates. ``make pnr`` times the gate enables on their own
-       after clock tree synthesis, at both corners. The merger, decoder and
-       framer meet with 1,257, 949 and 541 ps of setup slack at WC on their
-       gate enables (README layout table). The layouts of ``gdp_pkt_pipe``,
-       the crossbar and the updater have not finished, so the stage gates
-       and the X1 and X2 gates are not yet timed after placement
+       after clock tree synthesis, at both corners. The merger, decoder,
+       framer and updater meet with 1,257, 949, 541 and 902 ps of setup slack
+       at WC on their gate enables after routing (README layout table).
+       ``gdp_pkt_pipe`` and the crossbar have no routed layout. After global
+       routing, ``make pnr-sta PNR_STAGE=grt`` gives 904.8 and 1,351.7 ps of
+       setup slack at WC and 334.2 and 247.3 ps of hold slack at BC on their
+       gate enables, with estimated wires
    * - DR-11
      - Area rows left out the slot state carried to the head and the program
        capture register

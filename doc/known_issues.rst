@@ -12,29 +12,35 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
 
    * - Item
      - Reason
-   * - Layout of the packet pipeline, crossbar and updater not finished
-     - ``make pnr`` has laid out the merger, decoder, framer and the tables
-       with APB (README layout table). ``gdp_pkt_pipe`` (41,382 cells after
-       the flow's synthesis), the crossbar at ``UNIT_SIZE=lanes4`` and the
-       updater at ``UNIT_SIZE=ip4sums0`` have no routed result yet, so their
-       routed timing, hold at BC and DRC count, and the timing of the stage
-       and crossbar gate enables after placement (review finding DR-10), are
-       not measured
-   * - Packet pipeline timed after clock tree synthesis only
-     - The layout run of ``gdp_pkt_pipe`` had -67.5 ps of setup slack at WC
-       after clock tree synthesis on one path only, ``i_xbar_idle`` to
-       ``o_idle``, because the SDC left 150 ps for about 220 ps of logic.
-       The idle budgets are now split along the whole chain, which ends in
-       the APB read data flop of the register file. The same database, opened with
-       the flow's ``open_cts`` target and timed against the current SDC, has
-       732.5 ps on that path and 32.4 ps of worst setup slack at WC. Routed
-       timing is not measured, because the run ended with signal 9 in
-       detailed routing
-   * - Crossbar layout congestion
-     - The crossbar at ``UNIT_SIZE=lanes8`` and 40 % utilization was still
-       removing global routing overflow after an hour and was stopped. The
-       second run uses 4 lanes at 25 % utilization and had not finished
-       routing when this list was written
+   * - No routed layout of the packet pipeline
+     - The release check of ``make pnr`` is not met for ``gdp_pkt_pipe``. The
+       first run had -75 ps of setup slack at WC after clock tree synthesis on
+       the stage tap outputs, because the SDC took its gated tree as 350 ps
+       deep against 483 ps, and was stopped. The second had -67.5 ps on
+       ``i_xbar_idle`` to ``o_idle``, because the SDC left 150 ps for about
+       220 ps of idle logic, and was killed for lack of memory in detailed
+       routing. The third, with the idle budgets split along the whole chain
+       and on the current RTL, reached global routing with 15.3 ps of setup
+       slack at WC and 15.9 ps of hold slack at BC, and the stage gate enable
+       904.8 ps and 334.2 ps (``make pnr-sta PNR_STAGE=grt``). Its detailed
+       routing could start only after the updater's, because the machine
+       holds one detailed routing (13.7 GB for this unit) at a time, and it
+       was still in its first pass, with 8,968 violations at 70 %, when work
+       stopped. Routed timing, hold and the DRC count of this unit are not
+       measured
+   * - No routed layout of the crossbar
+     - The release check of ``make pnr`` is not met for ``gdp_hdr_xbar``. At
+       ``UNIT_SIZE=lanes8`` and 40 % utilization, global routing was still
+       removing overflow after an hour and was stopped. At ``UNIT_SIZE=lanes4``
+       and 25 % utilization, global routing ended without overflow, with
+       121.0 ps of setup slack at WC, 37.3 ps of hold slack at BC and the X1
+       and X2 gate enables at 1,351.7 ps and 247.3 ps (``make pnr-sta
+       PNR_STAGE=grt``). Its first detailed routing pass took 68 minutes and
+       15.3 GB and left 54,014 violations, 33,759 of them on M2 (20,604
+       end-of-line keep-out, 6,005 shorts). The run was stopped there to free
+       the machine. These two runs are the crossbar's two attempts, so this
+       miss is listed rather than tried again. The violations were counted by
+       layer and type only, and where they lie in the die was not looked at
    * - The merger data proof is bounded
      - ``merger_data`` reaches depth 7 in ``make formal``, while
        ``merger_count`` and ``merger_progress`` are k-inductions. A k-induction
@@ -59,18 +65,19 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        seed 1 only, because the build takes over an hour. The Verilator copy
        of the flop models has a 10 ps clock-to-Q delay to avoid a race between
        gated and ungated clocks, so the run checks function, not timing
-   * - Data outputs are unknown before the first beat in a 4-state simulation
+   * - Data outputs are unknown between beats in a 4-state simulation
      - ``o_m_tdata`` and ``o_m_tkeep`` come from framer buffer entries without
-       reset, so they are X from reset until the first beat is written.
-       ``o_m_tvalid`` is low in that time and the specification sets no value
-       for them, so silicon is not affected. The reset check of ``make gls``
-       checks the control outputs only
-   * - A packet without a program can carry X in a 4-state simulation
-     - Found by reading, not run. A packet whose program entry was never
-       written indexes the emitted bits with unknown slot numbers in the
-       field updater. In silicon every emitted bit of such a packet is 0, so
-       the result is 0, but in Icarus or a gate-level run ``o_m_tuser`` of
-       that packet could show X
+       reset. In the traffic check of ``make gls`` they are X in 29 of 29
+       cycles before the first beat and in 170 of 199 cycles without a beat
+       after it. ``o_m_tvalid`` is low in those cycles and the specification
+       sets no value for them, so silicon is not affected. The gate-level
+       checks test the data outputs on beats only
+   * - The RTL does not compile in Icarus
+     - Icarus 13 stops at the packed struct constant of ``gdp_out_framer``,
+       given as a named assignment pattern, and reports 17 elaboration errors
+       in ``gdp_apb_regs`` and ``gdp_pkt_pipe`` (variable selects of packed
+       struct arrays in constant contexts). The four-state checks therefore
+       run on the synthesized netlist only, in ``make gls``
    * - Timing before placement is measured on data pins only
      - ``make synth`` falses the path from ``i_rst_n``, because the reset net is
        unbuffered before placement

@@ -128,8 +128,9 @@ at full size:
 
 Cells are counted after layout without fill and tap cells, and the area is the
 placed design area. Each row is one run of the `make pnr` command in its first
-column, on the RTL before the width names and concurrent invariant checks,
-which Yosys proved equivalent to the current RTL:
+column. The updater ran on the current RTL, and the other four on the RTL
+before the width names and concurrent invariant checks, which Yosys proved
+equivalent to the current RTL:
 
 | Unit, size | Cells | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Clock gate enables, setup WC / hold BC (ps) | DRC |
 |---|---|---|---|---|---|---|
@@ -137,21 +138,35 @@ which Yosys proved equivalent to the current RTL:
 | `make pnr UNIT=gdp_valid_decoder` | 16,686 | 2,797 | 97.7 | 21.7 | 948.6 / 361.6 | 0 |
 | `make pnr UNIT=gdp_out_framer` | 3,802 | 647 | 65.3 | 54.1 | 540.7 / 147.0 | 0 |
 | `make pnr UNIT=gdp_pnr_tables` (16 tiles as macros) | 13,796 | 3,482 | 38.1 | 3.5 | no clock gate | 0 |
+| `make pnr UNIT=gdp_field_updater UNIT_SIZE=ip4sums0` | 39,012 | 4,287 | 214.1 | 25.3 | 902.0 / 408.6 | 0 |
 
 The worst setup path of each unit ends at a port, against the budget that the
 SDC gives it (the merger's `o_hdr_ready`, the decoder's `o_emitted_p2`, the
 framer's `o_beat_ready`, the program word `o_prog` of the tables). The block's
-area figure stays the one from `make synth`. The layouts of `gdp_pkt_pipe`, the
-crossbar at `lanes4` and the updater at `ip4sums0` have not finished yet (see
-`doc/known_issues.rst`).
+area figure stays the one from `make synth`.
 
-`make pnr-sta UNIT=<unit> UNIT_SIZE=<size>` times the final database of a unit
-that is already laid out against the current `syn/pnr/constraint.sdc`, at both
-corners, without running the flow again. It writes `6_sta.rpt` and
-`6_sta_paths.rpt` next to the flow's own reports and judges them with
-`syn/pnr_report.py`, so it fails in the same way as `make pnr`. Set `PNR_BUILD`
-to time a copy of the layout folder. After the idle budgets were split again,
-`make pnr-sta` gave the four units in the table the same worst slacks as
+Two units have no routed result, and the release check of `make pnr` is not
+met for them. Each ran through global routing, and the table gives its timing
+there, with wires estimated from the global routes, as
+`make pnr-sta PNR_STAGE=grt` reports it against the current SDC:
+
+| Unit, size | Cells after synthesis | Setup slack WC (ps) | Hold slack BC (ps) | Clock gate enables, setup WC / hold BC (ps) | Detailed routing |
+|---|---|---|---|---|---|
+| `gdp_pkt_pipe` | 40,934 | 15.3 | 15.9 | 904.8 / 334.2 | still in its first pass at the stop, 8,968 violations at 70 % |
+| `gdp_hdr_xbar`, `lanes4` | 29,930 | 121.0 | 37.3 | 1,351.7 / 247.3 | stopped with 54,014 violations after the first pass |
+
+`gdp_pkt_pipe` ran on the current RTL, and the crossbar on the RTL before the
+width names, which Yosys proved equivalent. The reasons and the earlier runs
+are in `doc/known_issues.rst`.
+
+`make pnr-sta UNIT=<unit> UNIT_SIZE=<size>` times a unit that is already laid
+out against the current `syn/pnr/constraint.sdc`, at both corners, without
+running the flow again. It reads the final database, or the database after
+global routing with `PNR_STAGE=grt`, writes `sta_<stage>.rpt` and
+`sta_<stage>_paths.rpt` next to the flow's own reports and judges them with
+`syn/pnr_report.py`, so it fails on the same timing faults as `make pnr`. Set
+`PNR_BUILD` to time a copy of the layout folder. After the idle budgets were
+split again, `make pnr-sta` gave the four routed units the same worst slacks as
 `make pnr`, because no idle path is the worst path of a unit.
 
 ## Gate-level checks
@@ -159,9 +174,14 @@ to time a copy of the layout folder. After the idle budgets were split again,
 `make gls GLS_NETLIST=<netlist>` simulates the netlist of `make synth` with the
 platform's cell models and the project's own models of `fakeregfile_32x46` and
 the clock gate cell. It first checks in Icarus that every control output is
-known in every cycle after a reset started from X. It then builds the
+known in every cycle after a reset started from X. The second Icarus check,
+also from X, reads the registers after reset, sends a packet whose program was
+never written and a packet through a committed 14-byte program, and checks
+each packet, the counters and ERR_STATUS, with every control output known in
+every cycle and the data outputs known on every beat. It then builds the
 top-level testbench on the netlist in Verilator and runs the smoke and
-known-answer tests. `GLS_CHECKS=reset` or `GLS_CHECKS=top` runs one part alone.
+known-answer tests. `GLS_CHECKS` picks the parts (`reset`, `traffic`, `top`).
+The two Icarus parts take about 3 minutes and 3 GB.
 
 For the Verilator build, the sequential cell models are copied with their
 timing-check notifier tied to 0 and a 10 ps clock-to-Q delay on each flop
@@ -169,24 +189,34 @@ output. Verilator updates the cells' flop tables like blocking assignments, so
 flops on gated and ungated clocks would otherwise race. The netlist's C++ is
 compiled with clang at `-O0` (`GLS_CXX` picks another compiler), because gcc
 12 needs over 10 GB for some of its files. The top-level part needs about
-7 GB of free memory and took 73 minutes on the 8-core development machine.
+7 GB of free memory and took 68 and 73 minutes in its two runs on the 8-core development
+machine.
 
-| Gate-level check | Result | Make target |
-|---|---|---|
-| Control outputs known after a reset from X, data inputs at zero | 448 of 448 checks over 64 cycles | `make gls GLS_CHECKS=reset` |
-| The same with the data inputs unknown (`+DATA_X`) | 448 of 448 | the reset check's binary from `make gls` run with `+DATA_X` |
-| Smoke test on the netlist, seed 1 | 16 of 16 checks | `make gls GLS_CHECKS=top` |
-| Known-answer test on the netlist, seed 1 | 196 of 196 checks | `make gls GLS_CHECKS=top` |
+| Gate-level check | Netlist | Result | Make target |
+|---|---|---|---|
+| Control outputs known after a reset from X, data inputs at zero | current | 448 of 448 checks over 64 cycles | `make gls GLS_CHECKS=reset` |
+| Traffic from X, three cases | current | 19 of 19 checks, no unknown output in 231 checked cycles | `make gls GLS_CHECKS=traffic` |
+| Traffic from X, three cases | earlier | 17 of 19, ERR_STATUS bits 2 and 3 unknown after the packet without a program | `make gls GLS_CHECKS=traffic` |
+| Control outputs known after a reset from X, data inputs unknown (`+DATA_X`) | earlier | 448 of 448 | the reset check's binary from `make gls` run with `+DATA_X` |
+| Smoke test, seed 1 | current | 16 of 16 checks | `make gls GLS_CHECKS=top` |
+| Known-answer test, seed 1 | current | 196 of 196 checks | `make gls GLS_CHECKS=top` |
 
-The netlist is the one of `make synth` whose figures are given above. Later RTL
-changes add the layout parameters `GATHER_LANES` and `IP4_SUMS`, whose defaults
-keep the full logic, and name widths and rewrite the invariant checks as
-concurrent assertions. Yosys equivalence checks (`equiv_make`, `equiv_simple`,
-`equiv_induct`, run by hand and not part of a make target) proved each of the
-last two changes equal to the RTL before it, with 27,390 of 27,390 and 115,151
-of 115,151 cells proven. An earlier netlist, before the framer held `o_m_tlast`
-and `o_m_tuser` low without a beat, failed the reset check with those two
-outputs unknown in every cycle (320 of 448).
+The current netlist is the one of `make synth` on the current RTL, whose
+figures are given above. The earlier netlist came from the RTL before the
+layout parameters `GATHER_LANES` and `IP4_SUMS` (whose defaults keep the full
+logic), the width names, the concurrent invariant checks and the packet
+pipeline's masking of the updater's causes. Yosys equivalence checks
+(`equiv_make`, `equiv_simple`, `equiv_induct`, run by hand and not part of a
+make target) proved the first two of those changes equal to the RTL before
+them, with 27,390 of 27,390 and 115,151 of 115,151 cells proven. The masking
+clears UDP_ZERO and LEN_WRAP for a packet without a valid program, whose
+updater results come from a table entry that may never have been written. The
+traffic check failed on the earlier netlist for that reason and passes on the
+current one. The smoke and known-answer tests passed on both netlists, and the
+`+DATA_X` reset run was made on the earlier one only. An earlier netlist still,
+before the framer held
+`o_m_tlast` and `o_m_tuser` low without a beat, failed the reset check with
+those two outputs unknown in every cycle (320 of 448).
 
 ## Building and testing
 
@@ -206,11 +236,11 @@ tests on coverage builds, with the 90 % limits and the cover points),
 `make synth` (the OpenROAD flow's synthesis on asap7). `.ci/run` installs
 tshark and scapy and runs lint, elab, test, coverage, formal and mutants.
 `make pnr` and `make gls` stay outside CI. A run of `.ci/run` on a fresh
-clone took 2,529 s on the 8-core development machine with two layouts running
+clone took 1,780 s on the 8-core development machine with one layout running
 beside it.
 
 You need Verilator 5.052 with `verilator_coverage`, slang, Yosys with
 `read_slang`, SymbiYosys with bitwuzla and yosys-abc, Python 3 with scapy
 2.8.0, tshark and, for `make synth` and `make pnr`, OpenROAD-flow-scripts in
-`FLOW_HOME`. `make gls` needs Icarus Verilog for the reset check and clang++
-for the top-level build.
+`FLOW_HOME`. `make gls` needs Icarus Verilog 13 for the reset and traffic
+checks and clang++ for the top-level build.
