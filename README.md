@@ -189,8 +189,8 @@ output. Verilator updates the cells' flop tables like blocking assignments, so
 flops on gated and ungated clocks would otherwise race. The netlist's C++ is
 compiled with clang at `-O0` (`GLS_CXX` picks another compiler), because gcc
 12 needs over 10 GB for some of its files. The top-level part needs about
-7 GB of free memory and took 68 and 73 minutes in its two runs on the 8-core development
-machine.
+7 GB of free memory and took 68 and 73 minutes in its two runs on the
+8-core development machine.
 
 | Gate-level check | Netlist | Result | Make target |
 |---|---|---|---|
