@@ -24,10 +24,10 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        slack at WC and 15.9 ps of hold slack at BC, and the stage gate enable
        904.8 ps and 334.2 ps (``make pnr-sta PNR_STAGE=grt``). Its detailed
        routing could start only after the updater's, because the machine
-       holds one detailed routing (13.7 GB for this unit) at a time, and it
-       was still in its first pass, with 8,968 violations at 70 %, when work
-       stopped. Routed timing, hold and the DRC count of this unit are not
-       measured
+       holds one detailed routing (16.4 GB for this unit) at a time. Its
+       first pass took 27 minutes and left 21,776 violations, and it was
+       stopped in the second pass when work ended. Routed timing, hold and
+       the DRC count of this unit are not measured
    * - No routed layout of the crossbar
      - The release check of ``make pnr`` is not met for ``gdp_hdr_xbar``. At
        ``UNIT_SIZE=lanes8`` and 40 % utilization, global routing was still

@@ -152,7 +152,7 @@ there, with wires estimated from the global routes, as
 
 | Unit, size | Cells after synthesis | Setup slack WC (ps) | Hold slack BC (ps) | Clock gate enables, setup WC / hold BC (ps) | Detailed routing |
 |---|---|---|---|---|---|
-| `gdp_pkt_pipe` | 40,934 | 15.3 | 15.9 | 904.8 / 334.2 | still in its first pass at the stop, 8,968 violations at 70 % |
+| `gdp_pkt_pipe` | 40,934 | 15.3 | 15.9 | 904.8 / 334.2 | 21,776 violations after the first pass, stopped in the second |
 | `gdp_hdr_xbar`, `lanes4` | 29,930 | 121.0 | 37.3 | 1,351.7 / 247.3 | stopped with 54,014 violations after the first pass |
 
 `gdp_pkt_pipe` ran on the current RTL, and the crossbar on the RTL before the
