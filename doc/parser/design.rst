@@ -1,0 +1,256 @@
+Gerlach-DPRS parser design notes
+================================
+
+These notes describe how the parser meets its specification: the units, the
+four-cycle rhythm that the stages share, and what each unit does in each
+phase. They are written for the designers of the block and for reviewers of
+the RTL. What is seen at the ports is fixed in the interface specification.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Job
+   * - ``gdp_parser_top``
+     - Ports and wiring only
+   * - ``gdp_prs_ingress``
+     - Input skid with a registered ready, the packet output register, window
+       capture with length, longer flag and UPSTREAM, the turn counter, START
+       and PROGS sampled per packet, hand-off to stage 1, CTRL.ENABLE
+   * - ``gdp_prs_stage``
+     - One of five parse stages. Two packets (turns X and Y), each with its
+       window copy and parse state, two lookups each
+   * - ``gdp_prs_tcam``
+     - 64 entries in flops, five lookup ports, commit write and readback read
+   * - ``gdp_prs_extract``
+     - Window and state after the last stage, five rotate-and-mask lanes and
+       the PHV register
+   * - ``gdp_prs_csum``
+     - C, m and ODD from the window and the marks
+   * - ``gdp_prs_out``
+     - Two-entry PHV and metadata buffer, the error program choice, the
+       pipeline stall
+   * - ``gdp_prs_apb_regs``
+     - Register file, staging, COMMIT and READBACK sequencing, counters,
+       ERR_STATUS, STATUS
+
+The parser's own types are in ``gdp_prs_pkg``, which imports ``gdp_pkg`` for
+the PHV and metadata widths. The parse state of one packet is ``parse_t``. It
+carries the position, state, offsets, lookup count, length, causes, bitmap,
+program, marks and the list of up to 10 headers to extract. Only the window
+and this state travel through the stages. The PHV is built once, after the
+last stage.
+
+Rhythm
+------
+
+A lookup takes two cycles, a compare cycle and a resolve cycle, with the TCAM's
+match vector registered between them. Each stage holds two packets that take
+turns, so that while one packet's key is compared the other's action is
+resolved, and the key selector and TCAM port of every stage work in every
+cycle.
+
+The ingress keeps a two-bit phase, ``o_phase``, which every unit reads. It
+counts 0, 1, 2, 3 in every cycle in which the pipeline advances while any
+packet is in the stages, extraction or checksum or waits in the ingress for
+its X state hand-off. Otherwise the phase reads 2 (``PH_X_WINDOW``), so a
+packet that finds the pipeline empty is handed off at once as an X turn. A
+stall (``i_advance`` low) holds the phase and every register of the pipeline,
+the TCAM's match registers included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Phase
+     - Turn X
+     - Turn Y
+   * - 0
+     - Compare A (key from window X, state X)
+     - Resolve B, state Y leaves for the next stage. Window Y and state Y
+       load from the stage before
+   * - 1
+     - Resolve A, state X updated in place
+     - Compare A
+   * - 2
+     - Compare B. Window X loads from the stage before
+     - Resolve A, state Y updated in place
+   * - 3
+     - Resolve B, state X leaves for the next stage and state X loads from
+       the stage before
+     - Compare B
+
+The X window moves one cycle ahead of the X state. This is safe because a
+window is only read in compare cycles, and it lets the windows move every two
+cycles (X at the end of phase 2, Y at the end of phase 0) so that the ingress
+and extraction see one packet every two cycles. Resolve reads the key bytes
+that were registered with the compare, never the window.
+
+Hand-off
+~~~~~~~~
+
+The ingress hands off a complete window at phase 2 (turn X) or phase 0
+(turn Y). It drives ``o_win`` with ``o_win_valid`` high in that cycle and
+samples START and PROGS. For turn Y it also drives ``o_init`` (the initial
+``parse_t``, valid) in the same cycle. For turn X it keeps the initial state in
+a small register and drives it on ``o_init`` in phase 3, when stage 1's X
+state is free. ``o_init.valid`` is low in phases 3 and 0 without a hand-off.
+
+The initial state has position 0, the sampled STATE, offsets and GEN, the
+length and longer flag, UPSTREAM in its causes, the sampled default program in
+``prog`` and the error program in ``err_prog``, and everything else zero.
+
+The capture can take the next packet's first beat in the cycle of a hand-off.
+
+Stage
+~~~~~
+
+Inputs load as in the phase table. A stage loads window X at the end of phase
+2 when ``i_win_x_valid`` is high, and window Y at the end of phase 0 when
+``i_win_y_valid`` is high. It loads ``i_in`` into state X at the end of phase 3
+and into state Y at the end of phase 0. ``o_win_x_valid`` and
+``o_win_y_valid`` are the X and Y state valid bits, which are the right
+qualifiers in phases 2 and 0. ``o_out`` is the resolve result in phase 3 (X)
+and phase 0 (Y), with ``valid`` low in phases 1 and 2. ``o_state_x`` is the X
+state register, used by extraction for the X packet's first five headers.
+
+Compare cycle: the four key bytes are the window bytes at position + offset k,
+zero at or past 256. The key goes to the TCAM port (``o_key``), and the stage
+keeps the four key bytes for the resolve cycle.
+
+Resolve cycle, for a packet that is valid and not done: with ``i_hit`` low the
+parse ends with NO_MATCH. Otherwise the length comes from the action and the
+kept key bytes, the WINDOW and SHORT checks run on position + length, and a
+taken header applies its action: next state and offsets, position, bitmap
+bit, program, marks (the first L4 mark only, and an IP mark only before it),
+header list entry ``count`` (start, length, base, with ``en`` set when EXT_EN
+is set), DONE and the count. The 10th taken header without DONE sets DEPTH.
+Any cause or DONE sets ``done``. A packet that is done passes through
+unchanged.
+
+Window registers sit behind ``gdp_clock_gate`` with the load and
+``i_advance`` as the enable, and have no reset. State valid bits are reset.
+
+TCAM
+~~~~
+
+Port p compares ``i_key[p]`` with every valid entry in the compare cycle and
+registers the 64-bit match vector when ``i_advance`` is high. In the next
+cycle it picks the lowest-numbered match and drives ``o_hit[p]`` and that
+entry's action on ``o_action[p]``.
+
+``i_commit`` is a one-cycle request with ``i_commit_idx`` and
+``i_commit_entry``. The value, mask and valid bit are written at the end of
+that cycle. The action waits in a pending register and is written at the end
+of the first later cycle with ``i_advance`` high, so a lookup that compared
+against the old value also reads the old action. ``o_commit_busy`` is high
+from the cycle after the request until the action is written, and the
+register file issues no commit and no readback while it is high.
+``o_read_entry`` is the entry ``i_read_idx`` selects. Reset clears the valid
+bits only. Values, masks and actions sit behind one clock gate per entry.
+
+Extraction
+~~~~~~~~~~
+
+Extraction keeps one window register E and one state register S. E loads from
+``i_win_x`` at the end of phase 2 and from ``i_win_y`` at the end of phase 0,
+when the matching valid is high. S loads ``i_in`` at the end of phases 3 and
+0 when it is valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Step
+     - X packet
+     - Y packet
+   * - Lanes, headers 0 to 4 over a zero PHV
+     - Phase 3, headers from ``i_x_hdrs``
+     - Phase 1, headers from S
+   * - Lanes, headers 5 to 9 over that result
+     - Phase 0, headers from S
+     - Phase 2, headers from S
+   * - ``o_phv_valid``, PHV register and ``o_info`` hold the result
+     - Phase 1
+     - Phase 3
+   * - ``o_csum_start``, checksum reads E and S
+     - Phase 0
+     - Phase 2
+
+Lane i takes header i in the first step and header i + 5 in the second, and
+higher lanes win over lower ones within a step, so a header taken later
+always lands over an earlier one. A lane rotates E by the header's start less
+its base (modulo 256) and masks PHV bytes base to base + len - 1, dropping
+bytes at or past 224.
+
+``o_info`` holds the finished packet's bitmap, P (its position), program,
+error program and causes, and stays valid with ``o_phv_valid``.
+
+Checksum
+~~~~~~~~
+
+The checksum reads E and S in the cycle of ``i_start`` and keeps only partial
+results. ``o_valid`` is high two cycles later (phase 2 for X, phase 0 for Y)
+with ``o_csum``, and the output buffer writes it at the end of that cycle.
+Word alignment to the L4 header is handled by summing in the window's own
+word alignment and swapping the bytes of the sum when l is odd. The
+pseudo-header addresses are byte ranges of the window too.
+
+Output buffer and stall
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry is allocated with the PHV and ``o_info`` when ``i_phv_valid`` is high
+and completed with C, m and ODD when ``i_csum_valid`` is high one cycle later.
+The head entry is offered on the PHV port once it is complete. The error flag
+is set when any cause or ODD is set, and the program is then the error
+program.
+
+``o_advance`` is low in a cycle in which ``i_phv_valid`` is high and both
+entries are allocated. It is computed from registers only. With the PHV port
+ready, an entry lives three cycles and entries are allocated two cycles apart,
+so the pipeline never stalls.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Work, for a packet that finds the block idle
+   * - W
+     - Last window beat accepted into the input skid
+   * - W + 1
+     - Beat written into the capture and the packet output register
+   * - W + 2 = T
+     - Turn X, window into stage 1
+   * - T + 1
+     - Initial state into stage 1
+   * - T + 2 to T + 21
+     - Ten lookups, two per stage
+   * - T + 21, T + 22
+     - Extraction lanes
+   * - T + 22 to T + 24
+     - Checksum
+   * - T + 23
+     - PHV into the output buffer
+   * - T + 24
+     - C and m into the output buffer
+   * - T + 25
+     - ``o_phv_valid`` high, W + 27
+
+A Y packet's lookups start one cycle after its turn and an X packet's two
+cycles after, and an X packet's first lane step runs beside its last resolve,
+so both turns reach extraction at T + 21 and see 25 cycles from the turn.
+
+Windows in flight
+-----------------
+
+The block holds 12 window copies of 2,048 bits: one in the capture, two in
+each stage and one in extraction. They are the largest flop cost of the
+parser.
