@@ -10,9 +10,34 @@ SLANG ?= slang
 YOSYS ?= yosys
 FLOW_HOME ?= /opt/orfs/flow
 
+# Blocks: deparser, parser, or all of them
+BLOCK ?= all
+BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser,$(BLOCK))
+
+# Per-block top, file list, testbench folder, synthesis config and handshake outputs
+deparser_TOP := gdp_top
+deparser_F := rtl/gdp.f
+deparser_DV := dv
+deparser_TB := top
+deparser_SYN := syn/config.mk
+deparser_NICK := gdp
+deparser_TARGET := 40000
+deparser_HANDSHAKES := o_phv_ready o_s_tready o_pready o_m_tvalid
+deparser_STUBS := syn/stubs/fakeregfile_32x46.v syn/stubs/ICGx1_ASAP7_75t_R.v
+parser_TOP := gdp_parser_top
+parser_F := rtl/gdp_parser.f
+parser_DV := dv/parser
+parser_TB := parser
+parser_SYN := syn/parser/config.mk
+parser_NICK := gdp_parser
+parser_TARGET := 45000
+parser_HANDSHAKES := o_phv_valid o_s_tready o_pready o_m_tvalid
+parser_STUBS := syn/stubs/ICGx1_ASAP7_75t_R.v
+
 RTL_F := rtl/gdp.f
-MACRO_STUB := syn/stubs/fakeregfile_32x46.v syn/stubs/ICGx1_ASAP7_75t_R.v
+MACRO_STUB := $(deparser_STUBS)
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
+PARSER_UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/parser/unit/*/tb.f))))
 
 # Testbench builds run with assertions and random initial state
 TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -21,29 +46,36 @@ COV_FLAGS ?=
 BIN_JOBS ?= 4
 COV_BUILD := $(BUILD)/cov
 
-.PHONY: all lint elab test unit-bins top-bin coverage synth formal pnr pnr-sta gls mutants clean
+.PHONY: all lint elab test unit-bins top-bin parser-bins coverage synth formal pnr pnr-sta gls \
+	mutants clean $(addprefix lint-,deparser parser) $(addprefix elab-,deparser parser) \
+	$(addprefix test-,deparser parser) $(addprefix synth-,deparser parser)
 
 all: lint elab test
 
-# Lint every shipped build
-lint:
-	@echo "lint: verilator -Wall, simulation build"
-	$(VERILATOR) --lint-only -Wall --top-module gdp_top -f $(RTL_F)
-	@echo "lint: verilator -Wall, asap7 build"
-	$(VERILATOR) --lint-only -Wall -DGDP_ASAP7 --top-module gdp_top $(MACRO_STUB) -f $(RTL_F)
-	@echo "lint: slang, simulation build"
-	$(SLANG) --quiet -Werror --top gdp_top -f $(RTL_F)
-	@echo "lint: slang, asap7 build"
-	$(SLANG) --quiet -Werror --top gdp_top -DGDP_ASAP7 $(MACRO_STUB) -f $(RTL_F)
-	@echo "lint: passed"
+# Lint every shipped build of each block
+lint: $(addprefix lint-,$(BLOCKS))
+	@echo "lint: passed for $(BLOCKS)"
 
-# Elaborate the whole design in Yosys
-elab:
+lint-%:
+	@echo "lint: $*, verilator -Wall, simulation build"
+	$(VERILATOR) --lint-only -Wall --top-module $($*_TOP) -f $($*_F)
+	@echo "lint: $*, verilator -Wall, asap7 build"
+	$(VERILATOR) --lint-only -Wall -DGDP_ASAP7 --top-module $($*_TOP) $($*_STUBS) -f $($*_F)
+	@echo "lint: $*, slang, simulation build"
+	$(SLANG) --quiet -Werror --top $($*_TOP) -f $($*_F)
+	@echo "lint: $*, slang, asap7 build"
+	$(SLANG) --quiet -Werror --top $($*_TOP) -DGDP_ASAP7 $($*_STUBS) -f $($*_F)
+
+# Elaborate each block in Yosys
+elab: $(addprefix elab-,$(BLOCKS))
+	@echo "elab: passed for $(BLOCKS), no latch, loop, undriven or multiply driven net"
+
+elab-%:
 	@mkdir -p $(BUILD)
-	$(YOSYS) -q -l $(BUILD)/elab.log -s syn/elab.ys
-	@echo "elab: passed, no latch, loop, undriven or multiply driven net"
+	GDP_TOP=$($*_TOP) GDP_FILES=$($*_F) $(YOSYS) -q -l $(BUILD)/elab-$*.log -c syn/elab.tcl
+	@echo "elab: $* passed"
 
-# Build the unit and top-level testbenches
+# Build the deparser's unit and top-level testbenches
 unit-bins: $(addprefix unit-bin-,$(UNITS))
 
 unit-bin-%:
@@ -58,13 +90,39 @@ top-bin:
 	@$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) --top-module tb_top -f dv/top/tb.f -Mdir $(BUILD)/top -o Vtb_top \
 	  > $(BUILD)/top-build.log 2>&1 || { tail -n 40 $(BUILD)/top-build.log; exit 1; }
 
-# Run every test
-test:
+# Build the parser's unit and top-level testbenches
+PARSER_BUILD := $(BUILD)/parser
+parser-bins: $(addprefix parser-unit-bin-,$(PARSER_UNITS)) parser-top-bin
+
+parser-unit-bin-%:
+	@mkdir -p $(PARSER_BUILD)/unit/$*
+	@echo "build: parser unit $*"
+	@$(VERILATOR) $(TB_FLAGS) --top-module tb_$* -f dv/parser/unit/$*/tb.f -Mdir $(PARSER_BUILD)/unit/$* \
+	  -o Vtb_$* > $(PARSER_BUILD)/unit-$*-build.log 2>&1 || \
+	  { tail -n 40 $(PARSER_BUILD)/unit-$*-build.log; exit 1; }
+
+parser-top-bin:
+	@mkdir -p $(PARSER_BUILD)/top
+	@echo "build: parser top-level testbench"
+	@$(VERILATOR) $(TB_FLAGS) --top-module tb_parser -f dv/parser/top/tb.f -Mdir $(PARSER_BUILD)/top \
+	  -o Vtb_parser > $(PARSER_BUILD)/top-build.log 2>&1 || \
+	  { tail -n 40 $(PARSER_BUILD)/top-build.log; exit 1; }
+
+# Run every test of each block
+test: $(addprefix test-,$(BLOCKS))
+
+test-deparser:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory -j 4 unit-bins top-bin
 	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)
 
-# Run every test on coverage builds, then merge and check the figures
+test-parser:
+	@mkdir -p $(PARSER_BUILD)
+	@$(MAKE) --no-print-directory -j 4 parser-bins
+	$(PYTHON) dv/scripts/run_tests.py --dv dv/parser --top parser --build $(PARSER_BUILD) \
+	  --scapy dv/parser/scripts/prs_scapy.py --no-check --jobs $(JOBS)
+
+# Run every deparser test on coverage builds, then merge and check the figures
 coverage:
 	@mkdir -p $(COV_BUILD)
 	@$(MAKE) --no-print-directory -j $(BIN_JOBS) unit-bins top-bin BUILD=$(COV_BUILD) \
@@ -74,18 +132,22 @@ coverage:
 	$(PYTHON) dv/scripts/coverage.py --data $(COV_BUILD)/data --out $(COV_BUILD) \
 	  --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst
 
-# Synthesize on asap7 with the stock flow
-synth:
-	@mkdir -p $(BUILD)/synth
-	TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
-	$(PYTHON) syn/report.py --work $(BUILD)/synth
-	GDP_LIBS="$$($(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+# Synthesize each block on asap7 with the stock flow, then time it before placement
+synth: $(addprefix synth-,$(BLOCKS))
+
+synth-%:
+	@mkdir -p $(BUILD)/synth-$*
+	TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth-$* -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/$($*_SYN) WORK_HOME=$(CURDIR)/$(BUILD)/synth-$* synth
+	$(PYTHON) syn/report.py --work $(BUILD)/synth-$* --nickname $($*_NICK) --top $($*_TOP) \
+	  --target $($*_TARGET)
+	GDP_LIBS="$$($(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$($*_SYN) \
 	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	GDP_NETLIST=$(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v \
-	GDP_SDC=syn/constraint.sdc sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
-	@grep -q "^wns" $(BUILD)/synth/sta.log || { echo "synth: no timing summary"; exit 1; }
-	@grep -q "^sta: no port-to-port path" $(BUILD)/synth/sta.log || \
+	GDP_NETLIST=$(BUILD)/synth-$*/results/asap7/$($*_NICK)/base/1_2_yosys.v \
+	GDP_TOP=$($*_TOP) DESIGN_NAME=$($*_TOP) GDP_HANDSHAKES="$($*_HANDSHAKES)" \
+	GDP_SDC=syn/constraint.sdc sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth-$*/sta.log
+	@grep -q "^wns" $(BUILD)/synth-$*/sta.log || { echo "synth: no timing summary"; exit 1; }
+	@grep -q "^sta: no port-to-port path" $(BUILD)/synth-$*/sta.log || \
 	  { echo "synth: port-to-port check failed or did not run"; exit 1; }
 
 # Run every SymbiYosys proof
@@ -131,7 +193,7 @@ pnr-sta:
 	  --corners sta_$(PNR_STAGE).rpt --stage $(PNR_STAGE)
 
 # Simulate a synthesized netlist at gate level
-GLS_NETLIST ?= $(BUILD)/synth/results/asap7/gdp/base/1_2_yosys.v
+GLS_NETLIST ?= $(BUILD)/synth-deparser/results/asap7/gdp/base/1_2_yosys.v
 GLS_BUILD ?= build-gls
 GLS_EXTRA ?=
 GLS_CHECKS ?= reset traffic top

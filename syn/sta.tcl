@@ -4,7 +4,7 @@ foreach lib $::env(GDP_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(GDP_NETLIST)
-link_design gdp_top
+link_design $::env(GDP_TOP)
 read_sdc $::env(GDP_SDC)
 
 # Name the start and end of every path found, at once, because the next search frees them
@@ -20,7 +20,7 @@ proc port_paths {from to} {
 
 # Check that no input reaches an output but the reset of the four handshakes, before the
 # reset is falsed below
-set handshakes [get_ports -quiet {o_phv_ready o_s_tready o_pready o_m_tvalid}]
+set handshakes [get_ports -quiet $::env(GDP_HANDSHAKES)]
 set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
 set other_outputs [delete_from_list [all_outputs] $handshakes]
 set through [concat [port_paths $data_inputs [all_outputs]] \

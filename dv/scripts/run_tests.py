@@ -13,6 +13,9 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$", re.M)
 SIM_ARGS = ["+verilator+rand+reset+2"]
 
+# Block settings, set from the command line
+SETTINGS = {"top": "top", "scapy": "dv/scripts/gdp_scapy.py", "check": True}
+
 
 def read_list(path):
     """Return (name, args, xfail) for each line of a test list."""
@@ -71,14 +74,14 @@ def run_case(job, build, timeout, coverage=None, number=0):
         suite = cases[0][len("+CASES=@"):]
         case_dir = os.path.join(build, "cases", "%s_%s" % (name, suite))
         os.makedirs(case_dir, exist_ok=True)
-        steps.append([sys.executable, "dv/scripts/gdp_scapy.py", "gen", "--suite", suite,
+        steps.append([sys.executable, SETTINGS["scapy"], "gen", "--suite", suite,
                       "--out", case_dir])
         sim_args = [("+CASES=" + case_dir) if arg == cases[0] else arg for arg in args]
 
     if kind == "unit":
         binary = os.path.join(build, "unit", name, "Vtb_" + name)
     else:
-        binary = os.path.join(build, "top", "Vtb_top")
+        binary = os.path.join(build, "top", "Vtb_" + SETTINGS["top"])
         sim_args = ["+TEST=" + name] + sim_args
     seed_args = ["+verilator+seed+" + seed, "+SEED=" + seed] if seed else []
     # Give each run its own coverage file so that parallel runs never share one
@@ -89,8 +92,8 @@ def run_case(job, build, timeout, coverage=None, number=0):
             os.remove(data)
         cover_args = ["+verilator+coverage+file+" + data]
     steps.append([binary] + SIM_ARGS + seed_args + sim_args + cover_args)
-    if cases:
-        steps.append([sys.executable, "dv/scripts/gdp_scapy.py", "check", "--dir", case_dir])
+    if cases and SETTINGS["check"]:
+        steps.append([sys.executable, SETTINGS["scapy"], "check", "--dir", case_dir])
 
     ok = True
     summary = None
@@ -110,6 +113,12 @@ def run_case(job, build, timeout, coverage=None, number=0):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
+    parser.add_argument("--dv", default="dv", help="testbench folder of the block")
+    parser.add_argument("--top", default="top", help="name of the top-level testbench binary")
+    parser.add_argument("--scapy", default="dv/scripts/gdp_scapy.py",
+                        help="case generator for +CASES=@suite runs")
+    parser.add_argument("--no-check", action="store_true",
+                        help="the testbench checks the cases itself, with no check step after it")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", default="", help="run tests whose label contains this")
@@ -117,6 +126,9 @@ def main():
                         help="folder for one coverage data file per run")
     options = parser.parse_args()
     build = os.path.abspath(options.build)
+    SETTINGS["top"] = options.top
+    SETTINGS["scapy"] = options.scapy
+    SETTINGS["check"] = not options.no_check
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     coverage = os.path.abspath(options.coverage) if options.coverage else None
     if coverage:
@@ -125,7 +137,7 @@ def main():
     # Collect the unit and top-level runs
     jobs = []
     xfails = set()
-    unit_dir = os.path.join(ROOT, "dv", "unit")
+    unit_dir = os.path.join(ROOT, options.dv, "unit")
     for unit in sorted(os.listdir(unit_dir)):
         listing = os.path.join(unit_dir, unit, "tests.txt")
         if os.path.exists(listing):
@@ -137,7 +149,7 @@ def main():
                     xfails.add(jobs[-1])
         elif os.path.exists(os.path.join(unit_dir, unit, "tb.f")):
             jobs.append(("unit", unit, (), "1"))
-    for name, args, xfail in read_list(os.path.join(ROOT, "dv", "top", "tests.txt")):
+    for name, args, xfail in read_list(os.path.join(ROOT, options.dv, "top", "tests.txt")):
         seed = next((a.split("=", 1)[1] for a in args if a.startswith("+SEED=")), "1")
         rest = [a for a in args if not a.startswith("+SEED=")]
         jobs.append(("top", name, tuple(rest), seed))

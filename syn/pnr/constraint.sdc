@@ -25,6 +25,12 @@ set tree_latency [dict get {
 create_clock -name io_clock -period $clk_period
 set_clock_latency -source $tree_latency [get_clocks io_clock]
 
+# Clock uncertainty
+# Setup keeps 80 ps, about 2.5 % of the period, for the PLL's jitter and a sign-off margin.
+# Hold keeps 20 ps for the clock skew and jitter that the timing model leaves out.
+set_clock_uncertainty -setup 80 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
+
 # Fastest clock-to-output of a neighbour's flop and hold margin of its capture, at BC
 set launch_min 20
 set capture_min 10
