@@ -484,7 +484,8 @@ access phase. Every access completes in its first access cycle, with
      - ID
      - RO
      - 0x4744_0100
-     - Block identifier and version
+     - [31:16] block code 0x4744, [15:8] major version, [7:0] minor
+       version
    * - 0x004
      - CTRL
      - RW
@@ -575,7 +576,9 @@ access phase. Every access completes in its first access cycle, with
        [22] UDP_LEN, [28:24] PH_SLOT, [29] PH_IPV6, [30] TUNNEL
 
 Bits not listed read as zero and ignore writes. The counters are 32 bits wide
-and wrap. The C header ``sw/include/gdp_regs.h`` carries the same map.
+and wrap. The C header ``sw/include/gdp_regs.h`` carries the same map. ID reads
+0x4744_0100 in release 1.0: block code 0x4744 for the deparser, major version
+1, minor version 0.
 
 PKT_IN counts at the PHV handshake. PKT_OUT, ERRORS and TRUNCS count at the
 handshake of the packet's tlast beat on the output. DROPS, and ERRORS for a

@@ -16,8 +16,12 @@
 /* ID, read-only */
 #define GDP_ID_OFFSET                      0x000u
 #define GDP_ID_RESET                       0x47440100u
-#define GDP_ID_VALUE_SHIFT                 0u
-#define GDP_ID_VALUE_MASK                  0xFFFFFFFFu
+#define GDP_ID_MINOR_SHIFT                 0u
+#define GDP_ID_MINOR_MASK                  0x000000FFu
+#define GDP_ID_MAJOR_SHIFT                 8u
+#define GDP_ID_MAJOR_MASK                  0x0000FF00u
+#define GDP_ID_BLOCK_SHIFT                 16u
+#define GDP_ID_BLOCK_MASK                  0xFFFF0000u
 
 /* CTRL, read-write */
 #define GDP_CTRL_OFFSET                    0x004u
