@@ -364,12 +364,12 @@ the error program. The packet itself is always forwarded unchanged.
      - The byte after the 10th header
    * - 2
      - WINDOW
-     - A header would end past byte 255
+     - A header would take P past 255 (s + len over 255)
      - The header's start, header not taken
    * - 3
      - SHORT
-     - A header would end past the packet's last byte (packets of at most
-       four beats)
+     - A header would end past the packet's last byte (s + len over L, for
+       packets of at most four beats)
      - The header's start, header not taken
    * - 4
      - ODD
