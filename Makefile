@@ -13,6 +13,7 @@ FLOW_HOME ?= /opt/orfs/flow
 # Blocks: deparser, parser, or all of them
 BLOCK ?= all
 BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser,$(BLOCK))
+TEST_BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser joined,$(BLOCK))
 
 # Per-block top, file list, testbench folder, synthesis config and handshake outputs
 deparser_TOP := gdp_top
@@ -46,9 +47,9 @@ COV_FLAGS ?=
 BIN_JOBS ?= 4
 COV_BUILD := $(BUILD)/cov
 
-.PHONY: all lint elab test unit-bins top-bin parser-bins coverage synth formal pnr pnr-sta gls \
+.PHONY: all lint elab test unit-bins top-bin parser-bins joined-top-bin coverage synth formal pnr pnr-sta gls \
 	mutants clean $(addprefix lint-,deparser parser) $(addprefix elab-,deparser parser) \
-	$(addprefix test-,deparser parser) $(addprefix synth-,deparser parser)
+	$(addprefix test-,deparser parser joined) $(addprefix synth-,deparser parser)
 
 all: lint elab test
 
@@ -56,7 +57,7 @@ all: lint elab test
 lint: $(addprefix lint-,$(BLOCKS))
 	@echo "lint: passed for $(BLOCKS)"
 
-lint-%:
+$(addprefix lint-,deparser parser): lint-%:
 	@echo "lint: $*, verilator -Wall, simulation build"
 	$(VERILATOR) --lint-only -Wall --top-module $($*_TOP) -f $($*_F)
 	@echo "lint: $*, verilator -Wall, asap7 build"
@@ -70,7 +71,7 @@ lint-%:
 elab: $(addprefix elab-,$(BLOCKS))
 	@echo "elab: passed for $(BLOCKS), no latch, loop, undriven or multiply driven net"
 
-elab-%:
+$(addprefix elab-,deparser parser): elab-%:
 	@mkdir -p $(BUILD)
 	GDP_TOP=$($*_TOP) GDP_FILES=$($*_F) $(YOSYS) -q -l $(BUILD)/elab-$*.log -c syn/elab.tcl
 	@echo "elab: $* passed"
@@ -108,8 +109,18 @@ parser-top-bin:
 	  -o Vtb_parser > $(PARSER_BUILD)/top-build.log 2>&1 || \
 	  { tail -n 40 $(PARSER_BUILD)/top-build.log; exit 1; }
 
-# Run every test of each block
-test: $(addprefix test-,$(BLOCKS))
+# Build the joined parser and deparser testbench
+JOINED_BUILD := $(BUILD)/joined
+
+joined-top-bin:
+	@mkdir -p $(JOINED_BUILD)/top
+	@echo "build: joined parser and deparser testbench"
+	@$(VERILATOR) $(TB_FLAGS) --top-module tb_joined -f dv/joined/top/tb.f -Mdir $(JOINED_BUILD)/top \
+	  -o Vtb_joined > $(JOINED_BUILD)/top-build.log 2>&1 || \
+	  { tail -n 40 $(JOINED_BUILD)/top-build.log; exit 1; }
+
+# Run every test of each block, and the joined tests with both
+test: $(addprefix test-,$(TEST_BLOCKS))
 
 test-deparser:
 	@mkdir -p $(BUILD)
@@ -121,6 +132,12 @@ test-parser:
 	@$(MAKE) --no-print-directory -j 4 parser-bins
 	$(PYTHON) dv/scripts/run_tests.py --dv dv/parser --top parser --build $(PARSER_BUILD) \
 	  --scapy dv/parser/scripts/prs_scapy.py --no-check --jobs $(JOBS)
+
+test-joined:
+	@mkdir -p $(JOINED_BUILD)
+	@$(MAKE) --no-print-directory joined-top-bin
+	$(PYTHON) dv/scripts/run_tests.py --dv dv/joined --top joined --build $(JOINED_BUILD) \
+	  --scapy dv/joined/scripts/joined_scapy.py --jobs $(JOBS)
 
 # Run every deparser test on coverage builds, then merge and check the figures
 coverage:
@@ -135,7 +152,7 @@ coverage:
 # Synthesize each block on asap7 with the stock flow, then time it before placement
 synth: $(addprefix synth-,$(BLOCKS))
 
-synth-%:
+$(addprefix synth-,deparser parser): synth-%:
 	@mkdir -p $(BUILD)/synth-$*
 	TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth-$* -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/$($*_SYN) WORK_HOME=$(CURDIR)/$(BUILD)/synth-$* synth

@@ -138,7 +138,7 @@ def main():
     jobs = []
     xfails = set()
     unit_dir = os.path.join(ROOT, options.dv, "unit")
-    for unit in sorted(os.listdir(unit_dir)):
+    for unit in sorted(os.listdir(unit_dir)) if os.path.isdir(unit_dir) else []:
         listing = os.path.join(unit_dir, unit, "tests.txt")
         if os.path.exists(listing):
             for name, args, xfail in read_list(listing):
