@@ -18,9 +18,9 @@ Units
    * - ``gdp_parser_top``
      - Ports and wiring only
    * - ``gdp_prs_ingress``
-     - Input skid with a registered ready, the packet output register, window
-       capture with length, longer flag and UPSTREAM, the turn counter, START
-       and PROGS sampled per packet, hand-off to stage 1, CTRL.ENABLE
+     - Input skid with a registered ready, the packet output register, two
+       window buffers with length, longer flag and UPSTREAM, the turn counter,
+       START and PROGS sampled per packet, hand-off to stage 1, CTRL.ENABLE
    * - ``gdp_prs_stage``
      - One of five parse stages. Two packets (turns X and Y), each with its
        window copy and parse state, two lookups each
@@ -40,7 +40,8 @@ Units
 
 The parser's own types are in ``gdp_prs_pkg``, which imports ``gdp_pkg`` for
 the PHV and metadata widths. The parse state of one packet is ``parse_t``. It
-carries the position, state, offsets, lookup count, length, causes, bitmap,
+carries the position, state, offsets, number of headers taken, length,
+causes, bitmap,
 program, marks and the list of up to 10 headers to extract. Only the window
 and this state travel through the stages. The PHV is built once, after the
 last stage.
@@ -104,7 +105,12 @@ The initial state has position 0, the sampled STATE, offsets and GEN, the
 length and longer flag, UPSTREAM in its causes, the sampled default program in
 ``prog`` and the error program in ``err_prog``, and everything else zero.
 
-The capture can take the next packet's first beat in the cycle of a hand-off.
+The capture has two window buffers, filled and handed off in turn. A window
+that waits for its turn therefore never holds up the next packet's beats.
+With one buffer, a 3-beat packet would hold it for four cycles (three beats
+and one cycle of waiting for the turn's parity) against 3.81 cycles of wire
+time for a 129-byte frame, and the input would stall at wire pacing. A buffer
+can take the next packet's first beat in the cycle of its own hand-off.
 
 Stage
 ~~~~~
@@ -128,9 +134,10 @@ kept key bytes, the WINDOW and SHORT checks run on position + length, and a
 taken header applies its action: next state and offsets, position, bitmap
 bit, program, marks (the first L4 mark only, and an IP mark only before it),
 header list entry ``count`` (start, length, base, with ``en`` set when EXT_EN
-is set), DONE and the count. The 10th taken header without DONE sets DEPTH.
-Any cause or DONE sets ``done``. A packet that is done passes through
-unchanged.
+is set), DONE and the count of headers taken. The 10th taken header without
+DONE sets DEPTH. NO_MATCH, WINDOW, SHORT, DEPTH and DONE set ``done``, and
+UPSTREAM, which comes from the ingress, does not. A packet that is done passes
+through unchanged.
 
 Window registers sit behind ``gdp_clock_gate`` with the load and
 ``i_advance`` as the enable, and have no reset. State valid bits are reset.
@@ -251,6 +258,7 @@ so both turns reach extraction at T + 21 and see 25 cycles from the turn.
 Windows in flight
 -----------------
 
-The block holds 12 window copies of 2,048 bits: one in the capture, two in
+The block holds 13 window copies of 2,048 bits: two in the capture, two in
 each stage and one in extraction. They are the largest flop cost of the
-parser.
+parser. The plan counted 12, with one capture buffer, which misses the
+throughput target as described under Hand-off.

@@ -402,7 +402,10 @@ Turns come every two cycles while any packet is in the stages, extraction or
 checksum, and alternate between X turns and Y turns. A packet takes the first
 turn at or after W + 2 that no earlier packet has taken. When no packet is in
 the stages, extraction or checksum and none waits for a turn, the turns stop.
-The next packet then takes an X turn at W + 2.
+The next packet then takes an X turn at W + 2. These figures hold while the
+packet output takes every beat in the cycle it is offered. While the packet
+output is stalled, accepted beats wait in the input skid, and a packet's turn
+moves later by the cycles its last window beat waited there.
 
 .. list-table::
    :header-rows: 1
@@ -444,9 +447,10 @@ PHV port are ready. Packets that arrive faster than one every two cycles, such
 as a burst of single-beat packets from a buffer, are held off with
 ``o_s_tready``.
 
-The input takes one beat per cycle. The first beat of a packet waits while the
-capture holds an earlier window that has not had its turn, and every beat
-waits while the packet output register is full.
+The input takes one beat per cycle. The capture holds two windows, so the
+next packet's window fills while an earlier one waits for its turn. The first
+beat of a packet waits while both hold windows that have not had their turns,
+and every beat waits while the packet output register is full.
 
 Register map
 ------------
