@@ -34,6 +34,8 @@ parser_NICK := gdp_parser
 parser_TARGET := 45000
 parser_HANDSHAKES := o_phv_valid o_s_tready o_pready o_m_tvalid
 parser_STUBS := syn/stubs/ICGx1_ASAP7_75t_R.v
+deparser_WAIVERS :=
+parser_WAIVERS := rtl/gdp_parser_lint.vlt
 
 RTL_F := rtl/gdp.f
 MACRO_STUB := $(deparser_STUBS)
@@ -59,9 +61,10 @@ lint: $(addprefix lint-,$(BLOCKS))
 
 $(addprefix lint-,deparser parser): lint-%:
 	@echo "lint: $*, verilator -Wall, simulation build"
-	$(VERILATOR) --lint-only -Wall --top-module $($*_TOP) -f $($*_F)
+	$(VERILATOR) --lint-only -Wall --top-module $($*_TOP) $($*_WAIVERS) -f $($*_F)
 	@echo "lint: $*, verilator -Wall, asap7 build"
-	$(VERILATOR) --lint-only -Wall -DGDP_ASAP7 --top-module $($*_TOP) $($*_STUBS) -f $($*_F)
+	$(VERILATOR) --lint-only -Wall -DGDP_ASAP7 --top-module $($*_TOP) $($*_WAIVERS) $($*_STUBS) \
+	  -f $($*_F)
 	@echo "lint: $*, slang, simulation build"
 	$(SLANG) --quiet -Werror --top $($*_TOP) -f $($*_F)
 	@echo "lint: $*, slang, asap7 build"

@@ -29,9 +29,7 @@ package gdp_prs_pkg;
 
   // Turn phases of the four-cycle stage rhythm
   localparam int unsigned PHASE_W = 2;
-  localparam logic [PHASE_W-1:0] PH_X_COMPARE_A = 2'd0;
   localparam logic [PHASE_W-1:0] PH_Y_COMPARE_A = 2'd1;
-  localparam logic [PHASE_W-1:0] PH_X_COMPARE_B = 2'd2;
   localparam logic [PHASE_W-1:0] PH_Y_COMPARE_B = 2'd3;
   localparam logic [PHASE_W-1:0] PH_X_WINDOW = 2'd2;
   localparam logic [PHASE_W-1:0] PH_X_STATE = 2'd3;
