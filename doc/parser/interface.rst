@@ -458,8 +458,8 @@ Register map
 Registers are 32 bits wide. The block decodes an access in its setup phase
 and drives ``o_prdata``, ``o_pready`` and ``o_pslverr`` from registers in the
 access phase. Every access completes in its first access cycle, with
-``o_pready`` high, except a COMMIT or READBACK write with ``i_pstrb[0]`` set
-(see Parse graph entries).
+``o_pready`` high, except a COMMIT write with ``i_pstrb[0]`` set, and a COMMIT
+or READBACK that waits for an earlier COMMIT (see Parse graph entries).
 
 .. list-table::
    :header-rows: 1
@@ -642,8 +642,11 @@ READBACK loads the entry's value, mask, valid bit and action into the staging
 registers at the end of its access cycle. It completes in one access cycle.
 
 A COMMIT or READBACK that starts while an earlier COMMIT's action is not yet
-written holds ``o_pready`` low until it is. This happens only while a stalled
-PHV port holds the pipeline.
+written holds ``o_pready`` low until it is. A waiting COMMIT then writes the
+value, mask and valid bit at the end of the first access cycle after the
+action is written, and ends one cycle later. A waiting READBACK loads the
+staging registers and ends in the first access cycle after the action is
+written. This wait happens only while a stalled PHV port holds the pipeline.
 
 Sampling
 ~~~~~~~~

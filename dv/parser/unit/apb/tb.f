@@ -1,0 +1,4 @@
+rtl/gdp_pkg.sv
+rtl/gdp_prs_pkg.sv
+rtl/gdp_prs_apb_regs.sv
+dv/parser/unit/apb/tb_apb.sv
