@@ -191,8 +191,13 @@ packet output, apart from the last of them, which can still be in the output
 register. A downstream that waits for a packet's PHV before it takes that
 packet's beats therefore deadlocks. You must connect the packet output to a
 buffer that takes beats without waiting for PHVs. Joined to the deparser,
-which takes no payload beat before its PHV, a packet buffer of at least 32
-beats keeps both blocks at full rate.
+which takes no payload beat before its PHV, the buffer must hold the beats
+that arrive while a packet's PHV passes through the parser and the
+deparser's head. With one cycle of match-action logic between them, a
+buffer of 40 beats keeps the parser's input free of stalls at wire pacing
+(37 beats were seen in use). A 32-beat buffer, the smallest that the joined
+tests use, never deadlocks but stalls the input for 6 cycles per 9,216-byte
+frame.
 
 The parse
 ---------

@@ -2,6 +2,7 @@
 
 Public names:
   HEADERS         header kind -> Header(instance, base, length), the PHV layout
+  EXT_INSTANCES   IPv6 extension length -> bitmap bit set by its lookahead
   STATES          state name -> number
   KEY_OFFSETS     state name -> the four key offsets of that state
   START_STATE     first state, START_OFFSETS its key offsets
@@ -38,6 +39,9 @@ HEADERS = {
     "inner_tcp": Header(21, 204, 20),
 }
 
+# Extension header length -> its own bitmap bit, every length at the ipv6_ext base
+EXT_INSTANCES = {8: 9, 16: 10, 24: 11, 32: 12, 40: 13, 48: 14, 56: 15, 64: 22}
+
 PHV_BYTES = 224
 
 STATES = {
@@ -57,6 +61,7 @@ STATES = {
     "inner_ipv6": 14,
     "inner_udp": 15,
     "inner_tcp": 16,
+    "ipv6_ext_len": 17,
 }
 
 # Key bytes per state: EtherType, IHL/protocol/fragment, next header, port
@@ -77,6 +82,7 @@ KEY_OFFSETS = {
     "inner_ipv6": (6, 0, 0, 0),
     "inner_udp": (0, 0, 0, 0),
     "inner_tcp": (0, 0, 0, 0),
+    "ipv6_ext_len": (1, 0, 0, 0),
 }
 
 START_STATE = "eth"
@@ -231,10 +237,18 @@ def build_graph(gen=0):
     for next_header in (PROTO_HOP_BY_HOP, PROTO_DEST_OPTIONS):
         value, mask = key("ipv6", gen, (next_header,))
         entries.append(Entry(f"ipv6 {next_header}", value, mask, 1,
-                             action("ipv6_ext", 40, header="ipv6", IP_MARK=1, IP_V6=1)))
+                             action("ipv6_ext_len", 40, header="ipv6", IP_MARK=1, IP_V6=1)))
     value, mask = key("ipv6", gen)
     entries.append(Entry("ipv6 other", value, mask, 1,
                          action(None, 40, done=True, header="ipv6", IP_MARK=1, IP_V6=1)))
+    # A lookahead sets the bit of the extension's length, so that every length
+    # has its own emit slot. Longer extensions keep the old walk and end in WINDOW.
+    for length, instance in EXT_INSTANCES.items():
+        value, mask = key("ipv6_ext_len", gen, (length // 8 - 1,))
+        entries.append(Entry(f"ipv6_ext_len {length}", value, mask, 1,
+                             action("ipv6_ext", 0, INST_EN=1, INSTANCE=instance)))
+    value, mask = key("ipv6_ext_len", gen)
+    entries.append(Entry("ipv6_ext_len other", value, mask, 1, action("ipv6_ext", 0)))
     ext_fields = {"length": 8, "LEN_SEL": 1, "LEN_MODE": 3}
     entries += l4_entries("ipv6_ext", "ipv6_ext", "udp", "tcp", gen, (), ext_fields)
 

@@ -246,13 +246,14 @@ def header_bytes(layer):
 class Step:
     """One lookup as scapy sees it: a header kind, or a lookahead when kind is None."""
 
-    def __init__(self, kind, layer, length, done=False, program=None, no_match=False):
+    def __init__(self, kind, layer, length, done=False, program=None, no_match=False, instance=None):
         self.kind = kind
         self.layer = layer
         self.length = length
         self.done = done
         self.program = program
         self.no_match = no_match
+        self.instance = instance
 
 
 def expect_class(layer, classes, what):
@@ -310,7 +311,9 @@ def protocol_steps(packet):
             protocol = layer.nh
             if not prefix and protocol in (graph_data.PROTO_HOP_BY_HOP, graph_data.PROTO_DEST_OPTIONS):
                 layer = expect_class(layer.payload, (IPv6ExtHdrHopByHop, IPv6ExtHdrDestOpt), "an extension header")
-                steps.append(Step("ipv6_ext", layer, 8 + 8 * layer.len))
+                length = 8 + 8 * layer.len
+                steps.append(Step(None, layer, 0, instance=graph_data.EXT_INSTANCES.get(length)))
+                steps.append(Step("ipv6_ext", layer, length))
                 protocol = layer.nh
         if protocol not in (graph_data.PROTO_UDP, graph_data.PROTO_TCP):
             steps[-1].done = True
@@ -433,6 +436,8 @@ def expected_from_scapy(frame, full_frame, tuser):
             taken.append((step.kind, step.layer, position))
         if step.program is not None:
             result.program = step.program
+        if step.instance is not None:
+            result.bitmap |= 1 << step.instance
         position = end
         if step.done:
             break

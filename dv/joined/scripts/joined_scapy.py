@@ -1,0 +1,669 @@
+#!/usr/bin/env python3
+# Gerlach-DPRS joined parser and deparser packet flow
+
+import argparse
+import os
+import random
+import sys
+from collections import namedtuple
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+REPO = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
+CASES = os.path.join(REPO, "dv", "tests", "cases")
+sys.path.insert(0, os.path.join(REPO, "dv", "parser", "scripts"))
+sys.path.insert(0, os.path.join(REPO, "dv", "scripts"))
+
+import gdp_scapy  # noqa: E402
+import prs_graph as graph_data  # noqa: E402
+import prs_scapy  # noqa: E402
+
+HEADERS = graph_data.HEADERS
+HDR_MAX = 192
+
+# Deparser registers
+REG_CTRL = 0x004
+REG_SWAP = 0x00C
+REG_COMMIT = 0x040
+REG_STAGE_SLOT = 0x100
+REG_STAGE_POLICY = 0x180
+
+# Test graph state for WINDOW and ODD
+STATE_TEST = 20
+ETHERTYPE_TEST = 0x88B5
+
+# Actions whose output needs the deparser to rewrite checksums
+IP4_ACTIONS = ("ttl_dec", "ip_rewrite", "vxlan_encap", "vxlan_encap_routed")
+UDP_ACTIONS = ("ip_rewrite", "vxlan_encap", "vxlan_encap_routed")
+CHAIN_ACTIONS = ("fwd", "ttl_dec", "ip_rewrite", "vlan_push", "vlan_pop", "vlan_push flag",
+                 "vlan_pop flag", "shim_push", "vxlan_encap", "vxlan_encap_routed", "vxlan_decap")
+
+# Free PHV bytes for headers that a program pushes, and their bitmap bits that no parse sets.
+# Bytes 142 to 145 are TCP's, so a tag goes to byte 82 over TCP, which is free without an
+# extension header.
+TAG_BASES = (142, 82)
+SHIM_BASE = 82
+TAG_INSTANCE = 30
+SHIM_INSTANCE = 31
+
+# Emit program shape, identity when no policy bit, push or pop is set
+Spec = namedtuple("Spec", "ihl ip4a ip4b udp inner_ip inner_l4 lengths pushed pop_outer",
+                  defaults=(False, None, False))
+Case = namedtuple("Case", "name spec action options")
+
+
+class Failure(Exception):
+    pass
+
+
+ERRORS = (Failure, prs_scapy.Failure, gdp_scapy.Failure)
+
+
+def identity_spec(ihl=None):
+    return Spec(ihl, False, False, None, None, None)
+
+
+def spec_of_program(program):
+    return identity_spec(program + 4 if 1 <= program <= 11 else None)
+
+
+# Emit programs
+
+
+def slot_names():
+    names = ["eth", "vlan0", "vlan1", "ipv4", "ipv6"]
+    names += [f"ext{length}" for length in graph_data.EXT_INSTANCES]
+    # TCP sits below UDP, so that no used slot above a named UDP slot overlaps it
+    names += ["tcp", "udp", "vxlan", "inner_eth", "inner_vlan", "inner_ipv4", "inner_ipv6",
+              "inner_tcp", "inner_udp"]
+    return names
+
+
+def slot_layout(name, spec):
+    if name.startswith("tag"):
+        return TAG_INSTANCE, int(name[3:]), 4
+    if name == "shim":
+        return SHIM_INSTANCE, SHIM_BASE, 8
+    if name.startswith("ext"):
+        length = int(name[3:])
+        return graph_data.EXT_INSTANCES[length], HEADERS["ipv6_ext"].base, length
+    header = HEADERS[name]
+    length = 4 * spec.ihl if name == "ipv4" and spec.ihl else header.length
+    if name == "ipv4" and not spec.ihl:
+        length = 20
+    return header.instance, header.base, length
+
+
+def program_slots(spec):
+    """Slots as (name, index, base, length, push, pop) in emit order."""
+    names = slot_names()
+    if spec.pushed and spec.pushed.startswith("tag"):
+        names.insert(names.index("vlan1") + 1, spec.pushed)
+    if spec.pushed == "shim":
+        names.insert(names.index("udp") + 1, "shim")
+    slots = []
+    for name in names:
+        if spec.udp and name in ("inner_ipv4", "inner_ipv6") and name != spec.inner_ip:
+            continue
+        if spec.udp and name in ("inner_tcp", "inner_udp") and name != spec.inner_l4:
+            continue
+        if spec.pushed == "shim" and name in ("vxlan", "inner_eth", "inner_vlan", "inner_ipv4",
+                                              "inner_ipv6", "inner_tcp", "inner_udp"):
+            continue
+        push = name == spec.pushed
+        pop = name == "vlan0" and spec.pop_outer
+        slots.append((name,) + slot_layout(name, spec) + (push, pop))
+    return slots
+
+
+def emitted(slot, bitmap):
+    _, index, _, _, push, pop = slot
+    return (bitmap >> index & 1 or push) and not pop
+
+
+def program_writes(number, spec):
+    slots = program_slots(spec)
+    where = {slot[0]: s for s, slot in enumerate(slots)}
+    writes = []
+    for s in range(32):
+        if s < len(slots):
+            _, index, base, length, push, pop = slots[s]
+            value = base | length << 8 | index << 16 | push << 24 | pop << 25
+        else:
+            value = 1 << 24 | 1 << 25 | 1 << 8
+        writes.append((REG_STAGE_SLOT + 4 * s, value))
+
+    # Policy
+    policy = 0
+    if spec.ip4a:
+        policy |= where["ipv4"] | 1 << 5 | spec.lengths << 6
+    if spec.ip4b:
+        policy |= where["inner_ipv4"] << 8 | 1 << 13
+    if spec.udp:
+        ph = where["ipv6"] if spec.udp == "v6" else where["ipv4"]
+        policy |= where["udp"] << 16 | 1 << 21 | spec.lengths << 22 | ph << 24 | (spec.udp == "v6") << 29
+    writes.append((REG_STAGE_POLICY, policy))
+    writes.append((REG_COMMIT, number))
+    return writes
+
+
+def emit(spec, phv, bitmap):
+    return b"".join(bytes(phv[slot[2]:slot[2] + slot[3]]) for slot in program_slots(spec)
+                    if emitted(slot, bitmap))
+
+
+# Parse graphs
+
+
+def test_graph():
+    """Standard graph behind two entries for WINDOW and ODD, on EtherType 0x88B5.
+
+    The test header is 1 + 8 x its first byte long and is the L4 header, so a small
+    first byte ends the parse with ODD and 0x1F or more runs past byte 255.
+    """
+    value, mask = graph_data.key("eth", 0, graph_data.word(ETHERTYPE_TEST))
+    into_test = graph_data.action(None, 14, header="eth")
+    into_test["NEXT_STATE"] = STATE_TEST
+    entries = [graph_data.Entry("eth test", value, mask, 1, into_test)]
+    test = graph_data.action(None, 1, done=True, LEN_SEL=0, LEN_MODE=3, L4_MARK=1, L4_CSUM_OFF=2,
+                             L4_PROTO=graph_data.PROTO_TCP)
+    entries.append(graph_data.Entry("test header", STATE_TEST << 32, 1 << 40 | 0xFF << 32, 1, test))
+    entries += graph_data.build_graph()
+    if len(entries) > graph_data.ENTRIES:
+        raise Failure(f"test graph has {len(entries)} entries")
+    return entries
+
+
+def parse(entries, frame, tuser, standard, full_frame=None):
+    result = prs_scapy.walk_graph(entries, frame, tuser)
+    if standard:
+        expected, _ = prs_scapy.expected_from_scapy(frame, full_frame or frame, tuser)
+        if expected.fields() != result.fields():
+            raise Failure("the graph walk disagrees with scapy's dissection")
+    return result
+
+
+def present(bitmap, name):
+    return bitmap >> HEADERS[name].instance & 1
+
+
+# Match-action model
+
+
+class Packet:
+    def __init__(self, name, frame, tuser, action):
+        self.name = name
+        self.frame = frame
+        self.tuser = tuser
+        self.action = action
+        self.parse = None
+        self.spec = None
+        self.keep_program = True
+        self.set_bits = 0
+        self.clear_bits = 0
+        self.edits = []
+        self.output = b""
+        self.out_tuser = 0
+        self.check_tshark = False
+
+
+def expected_action(frame, action):
+    if action == "fwd":
+        return frame, False
+    return gdp_scapy.apply_action(frame, action)
+
+
+def rewrite_spec(action, target, parse_result):
+    """Program for a rewritten packet, decided from the parse of the expected output."""
+    action = action.split()[0]
+    bitmap = target.bitmap
+    ihl = target.phv[HEADERS["ipv4"].base] & 15 if present(bitmap, "ipv4") else None
+    ip4a = action in IP4_ACTIONS and ihl is not None
+    ip4b = action == "vxlan_encap_routed" and bool(present(bitmap, "inner_ipv4"))
+    udp = None
+    if action in UDP_ACTIONS and present(bitmap, "udp") and parse_result.l4_csum != 0:
+        udp = "v4" if ihl is not None else "v6"
+    elif action in UDP_ACTIONS and present(bitmap, "udp") and ihl is None:
+        raise Failure("a received zero checksum over IPv6 is not a rewrite case")
+    inner_ip = next((n for n in ("inner_ipv4", "inner_ipv6") if present(bitmap, n)), None)
+    inner_l4 = next((n for n in ("inner_udp", "inner_tcp") if present(bitmap, n)), None)
+    if not udp:
+        inner_ip = inner_l4 = None
+    return Spec(ihl, ip4a, ip4b, udp, inner_ip, inner_l4)
+
+
+def computed_bytes(spec):
+    """PHV bytes that the deparser writes itself and the match-action model leaves alone."""
+    skip = set()
+    if spec.ip4a:
+        skip |= {HEADERS["ipv4"].base + 10, HEADERS["ipv4"].base + 11}
+    if spec.ip4b:
+        skip |= {HEADERS["inner_ipv4"].base + 10, HEADERS["inner_ipv4"].base + 11}
+    if spec.udp:
+        skip |= {HEADERS["udp"].base + 6, HEADERS["udp"].base + 7}
+    return skip
+
+
+def plan(packet, entries, standard, full_frame=None):
+    """Parse, match-action edits, program and expected output of one packet."""
+    packet.parse = parse(entries, packet.frame, packet.tuser, standard, full_frame)
+    got = packet.parse
+    offset = got.offset
+
+    # Errored packets leave through the error program untouched
+    if got.cause:
+        if packet.action != "fwd":
+            raise Failure(f"action '{packet.action}' on a packet the parser marks in error")
+        header = emit(identity_spec(), got.phv, got.bitmap)
+        packet.output = header[:HDR_MAX] + packet.frame[offset:]
+        packet.out_tuser = int(packet.tuser or len(header) > HDR_MAX)
+        return
+
+    output, error = expected_action(packet.frame, packet.action)
+    if error:
+        raise Failure(f"action '{packet.action}' gives an error packet")
+    target = parse(entries, output, 0, standard)
+    if target.cause:
+        raise Failure("the expected output does not parse cleanly")
+    words = packet.action.split()
+    if words[0] == "shim_push" or words[-1] == "flag":
+        plan_flagged(packet, words, output)
+        return
+    if packet.action == "fwd":
+        spec = spec_of_program(got.program)
+    else:
+        spec = rewrite_spec(packet.action, target, got)
+        packet.keep_program = False
+    packet.spec = spec
+
+    # Only what the emitted header and the original payload can build is a case
+    header = emit(spec, target.phv, target.bitmap)
+    if header != output[:target.offset] or output[target.offset:] != packet.frame[offset:]:
+        raise Failure(f"'{packet.action}' is not a header rewrite of this packet")
+    if packet.action != "fwd" and len(header) > HDR_MAX:
+        raise Failure("rewritten header is longer than 192 bytes")
+    packet.output = header[:HDR_MAX] + packet.frame[offset:]
+    packet.out_tuser = int(packet.tuser or len(header) > HDR_MAX)
+    packet.check_tshark = packet.action != "fwd"
+
+    # Edits against the parser's PHV
+    packet.set_bits = target.bitmap & ~got.bitmap
+    packet.clear_bits = got.bitmap & ~target.bitmap
+    skip = computed_bytes(spec)
+    for _, index, base, length, _, _ in program_slots(spec):
+        if not target.bitmap >> index & 1:
+            continue
+        for address in range(base, base + length):
+            if address not in skip and target.phv[address] != got.phv[address]:
+                packet.edits.append((address, target.phv[address]))
+    packet.edits = sorted(set(packet.edits))
+
+
+def word_at(phv, address):
+    return phv[address] << 8 | phv[address + 1]
+
+
+def plan_flagged(packet, words, output):
+    """Headers pushed and popped by the program's own flags, with lengths grown by the deparser."""
+    got = packet.parse
+    phv = bytearray(got.phv)
+    ihl = phv[HEADERS["ipv4"].base] & 15 if present(got.bitmap, "ipv4") else None
+    tags = present(got.bitmap, "vlan0") + present(got.bitmap, "vlan1")
+    type_field = 12 if tags == 0 else HEADERS["vlan0"].base + 2
+
+    if words[0] == "shim_push":
+        if ihl != 5 or not present(got.bitmap, "udp") or present(got.bitmap, "vxlan"):
+            raise Failure("shim_push needs IPv4 without options and plain UDP")
+        udp = HEADERS["udp"].base
+        old_port = word_at(phv, udp + 2)
+        phv[udp + 2:udp + 4] = gdp_scapy.PORT_SHIM.to_bytes(2, "big")
+        phv[SHIM_BASE:SHIM_BASE + 8] = (old_port.to_bytes(2, "big") + (8).to_bytes(2, "big")
+                                        + gdp_scapy.SHIM_TAG.to_bytes(4, "big"))
+        spec = Spec(ihl, True, False, "v4", None, None, True, "shim")
+    elif words[0] == "vlan_push":
+        if tags > 1:
+            raise Failure("vlan_push by flag needs at most one tag")
+        base = TAG_BASES[bool(present(got.bitmap, "tcp") or present(got.bitmap, "inner_tcp"))]
+        if base == TAG_BASES[1] and got.bitmap & sum(1 << bit for bit in graph_data.EXT_INSTANCES.values()):
+            raise Failure("vlan_push by flag has no free PHV bytes over TCP and an extension header")
+        inner_type = word_at(phv, type_field)
+        phv[base:base + 4] = (int(words[1]) & 0xFFF).to_bytes(2, "big") + inner_type.to_bytes(2, "big")
+        phv[type_field:type_field + 2] = graph_data.ETHERTYPE_VLAN.to_bytes(2, "big")
+        spec = Spec(ihl, False, False, None, None, None, False, f"tag{base}")
+    elif words[0] == "vlan_pop":
+        if tags == 0:
+            raise Failure("vlan_pop needs a tag")
+        if tags == 1:
+            phv[12:14] = phv[type_field:type_field + 2]
+        spec = Spec(ihl, False, False, None, None, None, False, None, True)
+    else:
+        raise Failure(f"no program flag form of '{packet.action}'")
+    packet.spec = spec
+    packet.keep_program = False
+    packet.edits = [(address, phv[address]) for address in range(len(phv)) if phv[address] != got.phv[address]]
+
+    # Emit with the length growth, and compare with scapy's packet outside the checksums
+    grown = bytearray(phv)
+    if spec.lengths:
+        for name in ("ipv4", "udp"):
+            field = HEADERS[name].base + (2 if name == "ipv4" else 4)
+            grown[field:field + 2] = ((word_at(grown, field) + 8) & 0xFFFF).to_bytes(2, "big")
+    header = bytearray(emit(spec, grown, got.bitmap))
+    expected = bytearray(output[:len(header)])
+    offset = 0
+    for name, index, base, length, push, pop in program_slots(spec):
+        if not emitted((name, index, base, length, push, pop), got.bitmap):
+            continue
+        fields = {"ipv4": (10,), "udp": (6,)}.get(name, ()) if spec.ip4a else ()
+        for field in fields:
+            header[offset + field:offset + field + 2] = expected[offset + field:offset + field + 2]
+        offset += length
+    if bytes(header) != bytes(expected) or output[len(header):] != packet.frame[got.offset:]:
+        raise Failure(f"'{packet.action}' by program flags does not build scapy's packet")
+    packet.output = output
+    packet.out_tuser = packet.tuser
+    packet.check_tshark = True
+
+
+def number_programs(packets):
+    """Program numbers, identity programs at the graph's numbers and rewrites in free ones."""
+    programs = {graph_data.PROG_ERROR: identity_spec()}
+    for packet in packets:
+        if packet.spec and packet.spec == spec_of_program(packet.parse.program):
+            packet.keep_program = True
+        if packet.spec and packet.keep_program:
+            programs[packet.parse.program] = packet.spec
+    free = [n for n in (12, 13, 14) + tuple(range(1, 12)) + (0,) if n not in programs]
+    numbers = {spec: n for n, spec in programs.items()}
+    for packet in packets:
+        if packet.spec and not packet.keep_program and packet.spec not in numbers:
+            if not free:
+                raise Failure("the suite needs more than 16 emit programs")
+            numbers[packet.spec] = free.pop(0)
+            programs[numbers[packet.spec]] = packet.spec
+
+    # Fill the rest with identity programs
+    for program in range(16):
+        programs.setdefault(program, spec_of_program(program))
+    return programs, numbers
+
+
+# Case lists
+
+
+def read_suite(suite):
+    path = os.path.join(CASES, f"joined_{suite}.txt")
+    if not os.path.isfile(path):
+        raise Failure(f"no case list {path}")
+    settings, cases = {}, []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            if "|" not in line:
+                key, _, value = line.partition(" ")
+                settings[key] = value.strip()
+                continue
+            fields = [field.strip() for field in line.split("|")]
+            if len(fields) > 4:
+                raise Failure(f"{path}:{number}: expected name | layers [| action [| options]]")
+            action = fields[2] if len(fields) > 2 and fields[2] else "fwd"
+            options = dict(item.partition("=")[::2] for item in fields[3].split()) if len(fields) > 3 else {}
+            for key in options:
+                if key not in ("cut", "tuser", "set"):
+                    raise Failure(f"{path}:{number}: unknown option '{key}'")
+            cases.append(Case(fields[0], fields[1], action, options))
+    names = [case.name for case in cases]
+    if len(set(names)) != len(names):
+        raise Failure(f"{path}: duplicate case names")
+    return settings, cases
+
+
+def patch(frame, text):
+    position, _, data = text.partition(":")
+    data = bytes.fromhex(data)
+    position = int(position, 0)
+    return frame[:position] + data + frame[position + len(data):]
+
+
+def directed_packets(suite, settings, cases, entries, standard):
+    packets = []
+    for index, case in enumerate(cases):
+        rng = random.Random(f"joined_{suite}:{case.name}")
+        try:
+            full_frame = prs_scapy.build_packet(case.spec, rng)
+            frame = full_frame
+            if "set" in case.options:
+                frame = full_frame = patch(frame, case.options["set"])
+            if "cut" in case.options:
+                frame = full_frame[: int(case.options["cut"])]
+            packet = Packet(case.name, frame, int(case.options.get("tuser", "0")), case.action)
+            plan(packet, entries, standard and "set" not in case.options, full_frame)
+        except ERRORS as failure:
+            raise Failure(f"case {case.name}: {failure}")
+        packets.append(packet)
+        report(index, len(cases), packet)
+    return packets, [packet.frame for packet in packets]
+
+
+def chain_packets(settings, entries):
+    for key in ("seed", "steps", "start"):
+        if key not in settings:
+            raise Failure(f"monte carlo suite has no '{key}' line")
+    rng = random.Random(int(settings["seed"]))
+    current = prs_scapy.build_packet(settings["start"], rng)
+    first = current
+    packets = []
+    steps = int(settings["steps"])
+    for step in range(steps):
+        state = gdp_scapy.describe(current)
+        names = [name for name in CHAIN_ACTIONS if gdp_scapy.applicable(state, name.split()[0])]
+        rng.shuffle(names)
+
+        # Take the first action that the blocks can carry out on this packet
+        for name in names + ["fwd"]:
+            action = name
+            if name == "ip_rewrite":
+                addresses = [".".join(str(rng.randrange(1, 255)) for _ in range(4)) for _ in range(2)]
+                action = f"ip_rewrite {addresses[0]} {addresses[1]}"
+            elif name.startswith("vlan_push"):
+                action = name.replace("vlan_push", f"vlan_push {rng.randrange(1, 4095)}")
+            elif name.startswith("vxlan_encap"):
+                action = f"{name} {rng.randrange(1 << 24)}"
+            packet = Packet(f"step{step}", current, 0, action)
+            try:
+                plan(packet, entries, True)
+                break
+            except ERRORS:
+                continue
+        packets.append(packet)
+        current = packet.output
+        if step % 100 == 99 or step == steps - 1:
+            print(f"gen: {step + 1}/{steps} chain steps, last '{packet.action}', {len(current)} bytes")
+    return packets, [first]
+
+
+def report(index, total, packet):
+    got = packet.parse
+    cause = prs_scapy.describe_cause(got.cause)
+    print(f"gen: {index + 1}/{total} {packet.name}: {len(packet.frame)} bytes, '{packet.action}', "
+          f"bitmap {got.bitmap:08x}, prog {got.program}, P {got.offset}, cause {cause}, "
+          f"{len(packet.edits)} edits, out {len(packet.output)} bytes")
+
+
+# Case directory
+
+
+def write_directory(out, packets, inputs, prs_writes, programs, numbers):
+    os.makedirs(out, exist_ok=True)
+    gdp_scapy.write_pcap(os.path.join(out, "input.pcap"), inputs)
+    gdp_scapy.write_pcap(os.path.join(out, "expected.pcap"), [p.output for p in packets])
+    with open(os.path.join(out, "actions.txt"), "w") as handle:
+        handle.writelines(f"{packet.action}\n" for packet in packets)
+    with open(os.path.join(out, "prs_regs.txt"), "w") as handle:
+        handle.writelines(f"W {address:03x} {data:08x}\n" for address, data in prs_writes)
+
+    # Deparser programs in the shadow bank, then swap and enable
+    with open(os.path.join(out, "dp_regs.txt"), "w") as handle:
+        for number in range(16):
+            for address, data in program_writes(number, programs[number]):
+                handle.write(f"W {address:03x} {data:08x}\n")
+        handle.write(f"W {REG_SWAP:03x} 00000001\n")
+        handle.write(f"W {REG_CTRL:03x} 00000001\n")
+
+    # Expected parse and match-action work per packet
+    with open(os.path.join(out, "packets.txt"), "w") as handle:
+        for index, packet in enumerate(packets):
+            got = packet.parse
+            handle.write(f"E {index} {got.bitmap:08x} {got.program:x} {got.offset:02x} {got.l4_csum:04x} "
+                         f"{got.l4_sum:04x} {int(got.cause != 0)} {got.cause:02x} {got.phv.hex()}\n")
+            program = 16 if packet.keep_program else numbers[packet.spec]
+            edits = "".join(f"{address:02x}{value:02x}" for address, value in packet.edits) or "-"
+            handle.write(f"M {index} {packet.tuser} {packet.set_bits:08x} {packet.clear_bits:08x} "
+                         f"{program} {len(packet.edits)} {edits}\n")
+    with open(os.path.join(out, "outcome.txt"), "w") as handle:
+        for index, packet in enumerate(packets):
+            handle.write(f"{index} {len(packet.output)} {packet.out_tuser} {int(packet.check_tshark)} "
+                         f"{packet.name}\n")
+
+
+def command_gen(arguments):
+    print(f"gen: suite {arguments.suite} into {arguments.out}")
+    settings, cases = read_suite(arguments.suite)
+    standard = settings.get("graph", "standard") == "standard"
+    entries = graph_data.build_graph() if standard else test_graph()
+    prs_writes = graph_data.apb_writes(entries)
+    print(f"gen: {settings.get('graph', 'standard')} graph of {len(entries)} entries")
+
+    if cases:
+        packets, inputs = directed_packets(arguments.suite, settings, cases, entries, standard)
+    else:
+        packets, inputs = chain_packets(settings, entries)
+    programs, numbers = number_programs(packets)
+    for spec, number in sorted(numbers.items(), key=lambda item: item[1]):
+        print(f"gen: program {number}: {spec}")
+    write_directory(arguments.out, packets, inputs, prs_writes, programs, numbers)
+    print(f"gen: wrote {len(packets)} packets, {len(programs)} programs")
+
+    # Check the rewritten expected packets with tshark
+    passed = failed = 0
+    status = gdp_scapy.tshark_status(os.path.join(arguments.out, "expected.pcap"))
+    for index, packet in enumerate(packets):
+        problem = gdp_scapy.tshark_problem(status, index + 1, False) if packet.check_tshark else None
+        if problem:
+            print(f"FAIL {index} {packet.name}: expected packet, {problem}")
+            failed += 1
+        else:
+            passed += 1
+    return passed, failed
+
+
+# Check
+
+
+def read_outcome(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields:
+                rows.append((int(fields[0]), int(fields[1]), int(fields[2]), int(fields[3]), fields[4]))
+    return rows
+
+
+def command_check(arguments):
+    directory = arguments.dir
+    print(f"check: {directory}")
+    expected = gdp_scapy.read_pcap(os.path.join(directory, "expected.pcap"))
+    outcome = read_outcome(os.path.join(directory, "outcome.txt"))
+    seen = gdp_scapy.read_pcap(os.path.join(directory, "output.pcap"))
+    rows = gdp_scapy.read_output_txt(os.path.join(directory, "output.txt"))
+    status = gdp_scapy.tshark_status(os.path.join(directory, "output.pcap"))
+    expected_status = gdp_scapy.tshark_status(os.path.join(directory, "expected.pcap"))
+    passed = failed = 0
+    validated = {"ip": 0, "udp": 0}
+
+    # Frame numbers count only packets that produced bytes
+    frame_of = {}
+    for row in rows:
+        if len(row) == 3 and row[1] > 0:
+            frame_of[row[0]] = len(frame_of)
+    if len(rows) != len(outcome):
+        print(f"FAIL output.txt has {len(rows)} lines for {len(outcome)} packets")
+        failed += 1
+    if len(seen) != len(frame_of):
+        print(f"FAIL output.pcap has {len(seen)} records, output.txt lists {len(frame_of)}")
+        failed += 1
+
+    for index, (_, length, tuser, tshark_needed, name) in enumerate(outcome):
+        problems = []
+        frame = expected[index]
+        row = rows[index] if index < len(rows) else None
+        if row is None or len(row) != 3 or row[0] != index:
+            problems.append(f"output.txt line {row}")
+        else:
+            if row[1] != length:
+                problems.append(f"length {row[1]}, expected {length}")
+            if row[2] != tuser:
+                problems.append(f"tuser {row[2]}, expected {tuser}")
+        record = frame_of.get(index)
+        if record is None or record >= len(seen):
+            problems.append("no output record")
+        else:
+            output = seen[record]
+            if output != frame:
+                position = gdp_scapy.first_difference(output, frame)
+                seen_byte = f"{output[position]:02x}" if position < len(output) else "end"
+                expected_byte = f"{frame[position]:02x}" if position < len(frame) else "end"
+                problems.append(f"byte {position} is {seen_byte}, expected {expected_byte} "
+                                f"({len(output)} bytes seen, {len(frame)} expected)")
+
+            # A checksum that tshark finds bad must be bad in the expected packet too
+            found = status.get(record + 1)
+            if found is None:
+                problems.append("tshark did not report the frame")
+            else:
+                bad = gdp_scapy.bad_checksums(found)
+                known = gdp_scapy.bad_checksums(expected_status.get(index + 1, {}))
+                if tshark_needed and bad or set(bad) - set(known):
+                    problems.append(f"tshark reports a bad {', '.join(bad)} checksum")
+                for protocol in validated:
+                    validated[protocol] += found.get(protocol, []).count("1")
+        if problems:
+            print(f"FAIL {index} {name}: {'; '.join(problems)}")
+            failed += 1
+        else:
+            passed += 1
+        if len(outcome) <= 200 or index % 100 == 99:
+            print(f"check: {index + 1}/{len(outcome)} {name}")
+    print(f"check: tshark validated {validated['ip']} IPv4 header and {validated['udp']} UDP checksums")
+    return passed, failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Gerlach-DPRS joined packet flow")
+    commands = parser.add_subparsers(dest="command", required=True)
+    gen = commands.add_parser("gen", help="write the case directory of a suite")
+    gen.add_argument("--suite", required=True, help="case list dv/tests/cases/joined_<suite>.txt")
+    gen.add_argument("--out", required=True, help="case directory")
+    check = commands.add_parser("check", help="compare output.pcap and output.txt with expected")
+    check.add_argument("--dir", required=True, help="case directory")
+    arguments = parser.parse_args()
+
+    try:
+        if arguments.command == "gen":
+            passed, failed = command_gen(arguments)
+        else:
+            passed, failed = command_check(arguments)
+    except ERRORS as failure:
+        print(f"FAIL {failure}")
+        passed, failed = 0, 1
+    except (OSError, ValueError) as error:
+        print(f"FAIL {type(error).__name__}: {error}")
+        passed, failed = 0, 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

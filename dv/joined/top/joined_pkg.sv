@@ -1,0 +1,853 @@
+// Joined testbench classes
+
+interface joined_if (
+    input logic clk
+);
+  logic          rst_n;
+
+  logic          s_tvalid;
+  logic          s_tready;
+  logic [ 511:0] s_tdata;
+  logic [  63:0] s_tkeep;
+  logic          s_tlast;
+  logic          s_tuser;
+
+  logic          m_tvalid;
+  logic          m_tready;
+  logic [ 511:0] m_tdata;
+  logic [  63:0] m_tkeep;
+  logic          m_tlast;
+  logic          m_tuser;
+
+  logic          phv_valid;
+  logic          phv_ready;
+  logic [1791:0] phv_data;
+  logic [  31:0] phv_bitmap;
+  logic [   3:0] phv_prog;
+  logic [   7:0] phv_offset;
+  logic [  15:0] phv_l4_csum;
+  logic [  15:0] phv_l4_sum;
+  logic          phv_error;
+  logic [   5:0] phv_cause;
+
+  logic          psel;
+  logic          penable;
+  logic          pwrite;
+  logic [  11:0] paddr;
+  logic [  31:0] pwdata;
+  logic [   3:0] pstrb;
+  logic [   2:0] pprot;
+  logic [  31:0] prdata;
+  logic          pready;
+  logic          pslverr;
+endinterface
+
+package joined_pkg;
+  import gdp_tb_types_pkg::*;
+  import gdp_tb_pkg::*;
+
+  // Parser registers
+  localparam bit [11:0] PRS_STATUS = 12'h008;
+  localparam bit [11:0] PRS_ERR_STATUS = 12'h018;
+  localparam bit [11:0] PRS_PKT_IN = 12'h020;
+  localparam bit [11:0] PRS_PHV_OUT = 12'h024;
+  localparam bit [11:0] PRS_ERRORS = 12'h028;
+
+  localparam int BUFFER_MIN = 32;
+  localparam int HANG_LIMIT = 20000;
+  localparam int KEEP_PROGRAM = 16;
+
+  // One packet: its frame, the parse it should get and the match-action work on it
+  class joined_case;
+    int unsigned         index;
+    bytes_t              frame;
+    bit                  tuser;
+    bit                  has_parse;
+    bit           [31:0] bitmap;
+    bit           [ 3:0] prog;
+    bit           [ 7:0] offset;
+    bit           [15:0] l4_csum;
+    bit           [15:0] l4_sum;
+    bit                  error;
+    bit           [ 5:0] cause;
+    byte unsigned        phv         [224];
+    bit           [31:0] set_bits;
+    bit           [31:0] clear_bits;
+    int                  new_prog           = KEEP_PROGRAM;
+    bit           [ 7:0] edit_address[  $];
+    bit           [ 7:0] edit_value  [  $];
+    string               action             = "fwd";
+  endclass
+
+  // Beat k of a frame as the MAC sends it, zero in the lanes past its end
+  function automatic void frame_beat(const ref bytes_t frame, input int k, output bit [511:0] data,
+                                     output bit [63:0] keep, output bit last);
+    int length = frame.size();
+    int beats = (length + 63) / 64;
+    data = '0;
+    keep = '0;
+    for (int j = 0; j < 64; j++) begin
+      if (64 * k + j < length) begin
+        data[8*j+:8] = frame[64*k+j];
+        keep[j] = 1'b1;
+      end
+    end
+    last = k == beats - 1;
+  endfunction
+
+  function automatic int frame_beats(const ref bytes_t frame);
+    return (frame.size() + 63) / 64;
+  endfunction
+
+  // MAC feeding the parser input
+  class joined_mac;
+    virtual joined_if jif;
+    joined_case       queue       [$];
+    int unsigned      gap_percent;
+    int unsigned      beat;
+    bit               offering;
+    bit               wire_pacing;
+    real              next_start;
+    int unsigned      stalls;
+    int unsigned      stalled     [$];
+
+    function new(virtual joined_if jif);
+      this.jif = jif;
+    endfunction
+
+    // Start frames no faster than 100GbE at 320 MHz, 39.0625 bytes a cycle with preamble and gap
+    function bit paced();
+      int length = queue[0].frame.size();
+      if (!wire_pacing || beat != 0 || offering) return 1'b1;
+      if (real'(now_cycle) < next_start) return 1'b0;
+      if (next_start < real'(now_cycle) - 1.0) next_start = real'(now_cycle);
+      next_start += real'(((length < 64) ? 64 : length) + 20) / 39.0625;
+      return 1'b1;
+    endfunction
+
+    function bit busy();
+      return queue.size() > 0;
+    endfunction
+
+    function void drive_idle();
+      jif.s_tvalid = 1'b0;
+      jif.s_tlast = 1'b0;
+      jif.s_tuser = 1'b0;
+      offering = 1'b0;
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge jif.clk);
+        if (jif.rst_n !== 1'b1) begin
+          beat = 0;
+          offering = 1'b0;
+        end else if (jif.s_tvalid && jif.s_tready !== 1'b1) begin
+          stalls++;
+          if (stalled.size() == 0 || stalled[$] != queue[0].index)
+            stalled.push_back(queue[0].index);
+        end else if (jif.s_tvalid && jif.s_tready === 1'b1) begin
+          beat++;
+          offering = 1'b0;
+          if (beat == frame_beats(queue[0].frame)) begin
+            void'(queue.pop_front());
+            beat = 0;
+          end
+        end
+
+        @(posedge jif.clk);
+        #2;
+        if (jif.rst_n !== 1'b1 || queue.size() == 0) begin
+          drive_idle();
+        end else if (!offering && gap_percent != 0 && chance(gap_percent)) begin
+          drive_idle();
+        end else if (!paced()) begin
+          drive_idle();
+        end else begin
+          bit [511:0] data;
+          bit [ 63:0] keep;
+          bit         last;
+          frame_beat(queue[0].frame, beat, data, keep, last);
+          jif.s_tdata = data;
+          jif.s_tkeep = keep;
+          jif.s_tlast = last;
+          jif.s_tuser = last && queue[0].tuser;
+          jif.s_tvalid = 1'b1;
+          offering = 1'b1;
+        end
+      end
+    endtask
+  endclass
+
+  // Packet buffer between the parser's packet output and the deparser's payload port
+  class joined_buffer;
+    virtual joined_if         jif;
+    virtual gdp_if            vif;
+    int unsigned              depth               = 64;
+    int unsigned              stall_percent;
+    int unsigned              refuse_percent;
+    bit               [511:0] data_q         [$];
+    bit               [ 63:0] keep_q         [$];
+    bit                       last_q         [$];
+    bit                       user_q         [$];
+    joined_case               sent           [$];
+    int unsigned              in_beat;
+    bit                       in_ok               = 1'b1;
+    string                    in_detail;
+    bit                       offering;
+    int unsigned              most;
+    int unsigned              full_waits;
+
+    function new(virtual joined_if jif, virtual gdp_if vif);
+      this.jif = jif;
+      this.vif = vif;
+    endfunction
+
+    function bit busy();
+      return data_q.size() > 0 || sent.size() > 0;
+    endfunction
+
+    function void drive_idle();
+      vif.s_tvalid = 1'b0;
+      vif.s_tlast = 1'b0;
+      vif.s_tuser = 1'b0;
+      offering = 1'b0;
+    endfunction
+
+    // Compare a parser output beat with the beat the MAC sent
+    function void take();
+      joined_case         c;
+      bit         [511:0] data;
+      bit         [ 63:0] keep;
+      bit                 last;
+      if (sent.size() == 0) begin
+        tally(1'b0, "parser packet output: beat with no packet sent");
+        return;
+      end
+      c = sent[0];
+      frame_beat(c.frame, in_beat, data, keep, last);
+      if (in_ok && (jif.m_tdata !== data || jif.m_tkeep !== keep || jif.m_tlast !== last ||
+                    jif.m_tuser !== (last && c.tuser))) begin
+        in_ok = 1'b0;
+        in_detail = $sformatf(
+            "beat %0d: tkeep %016x tlast %b tuser %b, expected %016x %b %b%s",
+            in_beat,
+            jif.m_tkeep,
+            jif.m_tlast,
+            jif.m_tuser,
+            keep,
+            last,
+            last && c.tuser,
+            (jif.m_tdata !== data) ? ", tdata differs" : ""
+        );
+      end
+      data_q.push_back(jif.m_tdata);
+      keep_q.push_back(jif.m_tkeep);
+      last_q.push_back(jif.m_tlast);
+      user_q.push_back(jif.m_tuser);
+      in_beat++;
+      if (jif.m_tlast || last) begin
+        tally(
+            in_ok, $sformatf(
+            "parser packet output, packet %0d of %0d bytes: %s", c.index, c.frame.size(), in_detail
+            ));
+        void'(sent.pop_front());
+        in_beat = 0;
+        in_ok = 1'b1;
+        in_detail = "";
+      end
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge jif.clk);
+        if (jif.rst_n !== 1'b1) begin
+          data_q.delete();
+          keep_q.delete();
+          last_q.delete();
+          user_q.delete();
+          in_beat  = 0;
+          offering = 1'b0;
+        end else begin
+          if (vif.s_tvalid && vif.s_tready === 1'b1) begin
+            void'(data_q.pop_front());
+            void'(keep_q.pop_front());
+            void'(last_q.pop_front());
+            void'(user_q.pop_front());
+            offering = 1'b0;
+          end
+          if (jif.m_tvalid === 1'b1 && jif.m_tready) take();
+          else if (jif.m_tvalid === 1'b1) full_waits++;
+          if (data_q.size() > most) most = data_q.size();
+        end
+
+        // Take beats whenever there is room, never waiting for a PHV
+        @(posedge jif.clk);
+        #2;
+        jif.m_tready = jif.rst_n === 1'b1 && data_q.size() < depth &&
+                       !(refuse_percent != 0 && chance(refuse_percent));
+        if (jif.rst_n !== 1'b1 || data_q.size() == 0) begin
+          drive_idle();
+        end else if (!offering && stall_percent != 0 && chance(stall_percent)) begin
+          drive_idle();
+        end else begin
+          vif.s_tdata = data_q[0];
+          vif.s_tkeep = keep_q[0];
+          vif.s_tlast = last_q[0];
+          vif.s_tuser = user_q[0];
+          vif.s_tvalid = 1'b1;
+          offering = 1'b1;
+        end
+      end
+    endtask
+  endclass
+
+  // Match-action stage between the parser's PHV port and the deparser's PHV driver
+  class joined_ma;
+    virtual joined_if       jif;
+    gdp_phv_driver          phv;
+    joined_case             sent          [$];
+    int unsigned            depth              = 4;
+    int unsigned            stall_percent;
+    int unsigned            stall_min          = 1;
+    int unsigned            stall_max          = 40;
+    int unsigned            hold;
+    int unsigned            spans;
+    int unsigned            held_cycles;
+    int unsigned            parse_errors;
+    bit               [5:0] causes;
+
+    function new(virtual joined_if jif, gdp_phv_driver phv);
+      this.jif = jif;
+      this.phv = phv;
+    endfunction
+
+    function bit busy();
+      return sent.size() > 0;
+    endfunction
+
+    // Check the parse against the expected one
+    function void check(joined_case c);
+      string detail = "";
+      int    wrong = -1;
+      for (int b = 0; b < 224; b++) begin
+        if (jif.phv_data[8*b+:8] !== c.phv[b]) begin
+          wrong = b;
+          break;
+        end
+      end
+      if (jif.phv_bitmap !== c.bitmap)
+        detail = {detail, $sformatf(" bitmap %08x/%08x", jif.phv_bitmap, c.bitmap)};
+      if (jif.phv_prog !== c.prog)
+        detail = {detail, $sformatf(" prog %0d/%0d", jif.phv_prog, c.prog)};
+      if (jif.phv_offset !== c.offset)
+        detail = {detail, $sformatf(" P %0d/%0d", jif.phv_offset, c.offset)};
+      if (jif.phv_l4_csum !== c.l4_csum)
+        detail = {detail, $sformatf(" C %04x/%04x", jif.phv_l4_csum, c.l4_csum)};
+      if (jif.phv_l4_sum !== c.l4_sum)
+        detail = {detail, $sformatf(" m %04x/%04x", jif.phv_l4_sum, c.l4_sum)};
+      if (jif.phv_error !== c.error || jif.phv_cause !== c.cause) begin
+        detail = {
+          detail,
+          $sformatf(" error %b cause %02x/%b %02x", jif.phv_error, jif.phv_cause, c.error, c.cause)
+        };
+      end
+      if (wrong >= 0) begin
+        detail = {
+          detail,
+          $sformatf(
+              " PHV byte %0d is %02x, expected %02x", wrong, jif.phv_data[8*wrong+:8], c.phv[wrong]
+          )
+        };
+      end
+      tally(
+          detail == "", $sformatf(
+          "parser PHV of packet %0d (%0d bytes), seen/expected:%s", c.index, c.frame.size(), detail
+          ));
+    endfunction
+
+    // Rewrite the PHV and pass it on
+    function void take();
+      joined_case c;
+      gdp_txn     txn = new();
+      tb_item     item;
+      if (sent.size() == 0) begin
+        tally(1'b0, "parser PHV with no packet sent");
+        return;
+      end
+      c = sent.pop_front();
+      if (c.has_parse) check(c);
+      if (jif.phv_error === 1'b1) parse_errors++;
+      causes |= jif.phv_cause;
+
+      for (int b = 0; b < 224; b++) txn.phv[b] = jif.phv_data[8*b+:8];
+      txn.bitmap = (jif.phv_bitmap | c.set_bits) & ~c.clear_bits;
+      txn.prog = (c.new_prog == KEEP_PROGRAM) ? jif.phv_prog : 4'(c.new_prog);
+      txn.offset = jif.phv_offset;
+      txn.l4_csum = jif.phv_l4_csum;
+      txn.l4_sum = jif.phv_l4_sum;
+      foreach (c.edit_address[e]) txn.phv[c.edit_address[e]] = c.edit_value[e];
+      txn.pkt = c.frame;
+      txn.in_tuser = c.tuser;
+      txn.action = c.action;
+
+      item = new(txn);
+      item.index = c.index;
+      item.build();
+      item.release_beats();
+      phv.queue.push_back(item);
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge jif.clk);
+        if (jif.rst_n !== 1'b1) begin
+          hold = 0;
+        end else if (jif.phv_valid === 1'b1 && jif.phv_ready) begin
+          take();
+          if (stall_percent != 0 && chance(stall_percent)) begin
+            hold = urange(stall_min, stall_max);
+            spans++;
+          end
+        end
+
+        @(posedge jif.clk);
+        #2;
+        if (hold > 0) begin
+          hold--;
+          held_cycles++;
+        end
+        jif.phv_ready = jif.rst_n === 1'b1 && hold == 0 &&
+                        phv.queue.size() + (phv.current != null) < depth;
+      end
+    endtask
+  endclass
+
+  // Both blocks, with the deparser's own bench on the deparser side
+  class joined_bench;
+    virtual joined_if jif;
+    gdp_bench         dp;
+    joined_mac        mac;
+    joined_buffer     buffer;
+    joined_ma         ma;
+    joined_case       cases         [$];
+    gdp_packet        inputs        [$];
+    string            test_name;
+    string            cases_dir;
+    int unsigned      seed;
+    int unsigned      last_progress;
+    int unsigned      max_cycles         = 3000000;
+
+    function new(virtual joined_if jif, virtual gdp_if vif);
+      this.jif = jif;
+      dp = new(vif);
+      mac = new(jif);
+      buffer = new(jif, vif);
+      ma = new(jif, dp.phv);
+      dp.board.keep_outputs = 1'b1;
+    endfunction
+
+    function bit busy();
+      return mac.busy() || buffer.busy() || ma.busy() || dp.phv.busy() || dp.board.pending.size() > 0;
+    endfunction
+
+    // Parser APB access
+    task prs_transfer(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                      output bit error);
+      int unsigned cycles = 0;
+      jif.psel = 1'b1;
+      jif.penable = 1'b0;
+      jif.pwrite = write;
+      jif.paddr = addr;
+      jif.pwdata = wdata;
+      jif.pstrb = write ? 4'hF : 4'h0;
+      jif.pprot = 3'd0;
+      @(posedge jif.clk);
+      #1;
+      jif.penable = 1'b1;
+      forever begin
+        @(negedge jif.clk);
+        if (jif.pready === 1'b1) begin
+          rdata = jif.prdata;
+          error = jif.pslverr;
+          break;
+        end
+        if (++cycles > 1000) begin
+          tally(1'b0, $sformatf("parser APB access to %03x never completed", addr));
+          rdata = 0;
+          error = 1'b1;
+          break;
+        end
+        @(posedge jif.clk);
+        #1;
+      end
+      @(posedge jif.clk);
+      #1;
+      jif.psel = 1'b0;
+      jif.penable = 1'b0;
+    endtask
+
+    task prs_read(bit [11:0] addr, output bit [31:0] data);
+      bit error;
+      prs_transfer(1'b0, addr, 32'd0, data, error);
+      tally(!error, $sformatf("parser APB read %03x ended with pslverr", addr));
+    endtask
+
+    // Replay a file of register writes on either block
+    task load_writes(string name, bit parser);
+      int           fd = $fopen({cases_dir, "/", name}, "r");
+      string        line;
+      bit    [11:0] addr;
+      bit    [31:0] data;
+      bit    [31:0] rdata;
+      bit           error;
+      int           count = 0;
+      if (fd == 0) begin
+        tally(1'b0, $sformatf("cannot read %s/%s", cases_dir, name));
+        return;
+      end
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        if ($sscanf(line, "W %h %h", addr, data) != 2) continue;
+        if (parser) prs_transfer(1'b1, addr, data, rdata, error);
+        else dp.apb.write_error(addr, data, 4'hF, error);
+        if (error)
+          tally(1'b0, $sformatf("%s: write %03x %08x ended with pslverr", name, addr, data));
+        count++;
+      end
+      $fclose(fd);
+      $display("load: %0d writes from %s", count, name);
+    endtask
+
+    // Expected parses and match-action work
+    function bit read_packets();
+      int    fd = $fopen({cases_dir, "/packets.txt"}, "r");
+      string line;
+      string text;
+      if (fd == 0) begin
+        tally(1'b0, $sformatf("cannot read %s/packets.txt", cases_dir));
+        return 0;
+      end
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        int unsigned index;
+        int          count;
+        joined_case  c;
+        if (line.len() < 2) continue;
+        if ($sscanf(line.substr(2, line.len() - 1), "%d", index) != 1) continue;
+        while (cases.size() <= index) begin
+          c = new();
+          c.index = cases.size();
+          cases.push_back(c);
+        end
+        c = cases[index];
+        if (line[0] == "E") begin
+          void'($sscanf(
+              line,
+              "E %d %h %h %h %h %h %d %h %s",
+              index,
+              c.bitmap,
+              c.prog,
+              c.offset,
+              c.l4_csum,
+              c.l4_sum,
+              c.error,
+              c.cause,
+              text
+          ));
+          for (int b = 0; b < 224; b++) c.phv[b] = 8'(text.substr(2 * b, 2 * b + 1).atohex());
+          c.has_parse = 1'b1;
+        end else if (line[0] == "M") begin
+          void'($sscanf(
+              line,
+              "M %d %d %h %h %d %d %s",
+              index,
+              c.tuser,
+              c.set_bits,
+              c.clear_bits,
+              c.new_prog,
+              count,
+              text
+          ));
+          for (int e = 0; e < count; e++) begin
+            c.edit_address.push_back(8'(text.substr(4 * e, 4 * e + 1).atohex()));
+            c.edit_value.push_back(8'(text.substr(4 * e + 2, 4 * e + 3).atohex()));
+          end
+        end
+      end
+      $fclose(fd);
+      $display("load: %0d packets from packets.txt", cases.size());
+      return cases.size() > 0;
+    endfunction
+
+    // Print when each packet passes each port, with +TIMING
+    task timing();
+      int unsigned beat [4];
+      int unsigned count[6];
+      forever begin
+        @(negedge jif.clk);
+        if (jif.rst_n !== 1'b1) continue;
+        if (jif.s_tvalid && jif.s_tready === 1'b1) begin
+          if (beat[0] == 0 || beat[0] == 3) begin
+            $display("timing %0d: packet %0d beat %0d in", now_cycle, count[0], beat[0]);
+          end
+          beat[0] = jif.s_tlast ? 0 : beat[0] + 1;
+          if (jif.s_tlast) count[0]++;
+        end
+        if (jif.m_tvalid === 1'b1 && jif.m_tready) begin
+          if (beat[1] == 0)
+            $display("timing %0d: packet %0d first beat out of the parser", now_cycle, count[1]);
+          beat[1] = jif.m_tlast ? 0 : beat[1] + 1;
+          if (jif.m_tlast) count[1]++;
+        end
+        if (jif.phv_valid === 1'b1 && jif.phv_ready) begin
+          $display("timing %0d: packet %0d parser PHV taken", now_cycle, count[2]++);
+        end
+        if (dp.vif.phv_valid && dp.vif.phv_ready === 1'b1) begin
+          $display("timing %0d: packet %0d deparser PHV taken", now_cycle, count[3]++);
+        end
+        if (dp.vif.s_tvalid && dp.vif.s_tready === 1'b1) begin
+          if (beat[2] == 0)
+            $display(
+                "timing %0d: packet %0d first payload beat taken, buffer %0d",
+                now_cycle,
+                count[4],
+                buffer.data_q.size()
+            );
+          beat[2] = dp.vif.s_tlast ? 0 : beat[2] + 1;
+          if (dp.vif.s_tlast) count[4]++;
+        end
+      end
+    endtask
+
+    // Watch both blocks for progress and for outputs in reset
+    task monitor();
+      forever begin
+        @(negedge jif.clk);
+        if (jif.rst_n !== 1'b1) begin
+          if (jif.s_tready !== 1'b0 || jif.m_tvalid !== 1'b0 || jif.phv_valid !== 1'b0 ||
+              jif.pready !== 1'b0) begin
+            tally(1'b0, "parser handshake outputs not low in reset");
+          end
+          last_progress = now_cycle;
+          continue;
+        end
+        if (!busy() || ma.hold > 0 || (jif.s_tvalid && jif.s_tready === 1'b1) ||
+            (jif.m_tvalid === 1'b1 && jif.m_tready) || (jif.phv_valid === 1'b1 && jif.phv_ready) ||
+            (dp.vif.s_tvalid && dp.vif.s_tready === 1'b1) ||
+            (dp.vif.m_tvalid === 1'b1 && dp.vif.m_tready)) begin
+          last_progress = now_cycle;
+        end
+        if (now_cycle - last_progress > HANG_LIMIT || now_cycle > max_cycles) begin
+          tally(1'b0, $sformatf(
+                "watchdog: nothing moved for %0d cycles (cycle %0d)",
+                now_cycle - last_progress,
+                now_cycle
+                ));
+          $display(
+              "      parser s %b%b m %b%b phv %b%b, buffer %0d beats, MAC queue %0d, MA queue %0d",
+              jif.s_tvalid, jif.s_tready, jif.m_tvalid, jif.m_tready, jif.phv_valid, jif.phv_ready,
+              buffer.data_q.size(), mac.queue.size(), ma.sent.size());
+          $display("      deparser phv %b%b s %b%b m %b%b, %0d PHVs queued, %0d packets pending",
+                   dp.vif.phv_valid, dp.vif.phv_ready, dp.vif.s_tvalid, dp.vif.s_tready,
+                   dp.vif.m_tvalid, dp.vif.m_tready, dp.phv.queue.size(), dp.board.pending.size());
+          dp.finish();
+        end
+      end
+    endtask
+
+    task start();
+      jif.psel = 1'b0;
+      jif.penable = 1'b0;
+      jif.s_tdata = '0;
+      jif.s_tkeep = '0;
+      jif.m_tready = 1'b0;
+      jif.phv_ready = 1'b0;
+      mac.drive_idle();
+      dp.vif.rst_n = 1'b0;
+      dp.apb.idle();
+      dp.phv.drive_idle();
+      buffer.drive_idle();
+      dp.vif.m_tready = 1'b0;
+      dp.vif.s_tdata  = '0;
+      dp.vif.s_tkeep  = '0;
+      fork
+        dp.count_cycles();
+        dp.monitor();
+        dp.phv.run();
+        dp.sink.run();
+        mac.run();
+        buffer.run();
+        ma.run();
+        monitor();
+      join_none
+      if ($test$plusargs("TIMING")) begin
+        fork
+          timing();
+        join_none
+      end
+      dp.step(1);
+    endtask
+
+    task send(joined_case c);
+      mac.queue.push_back(c);
+      buffer.sent.push_back(c);
+      ma.sent.push_back(c);
+    endtask
+
+    // Hold the deparser's output for long spans while traffic runs
+    task hold_sink(int unsigned percent, int unsigned longest);
+      forever begin
+        dp.step(100);
+        if (chance(percent)) dp.sink.hold_until = now_cycle + urange(longest / 10, longest);
+      end
+    endtask
+
+    task wait_all();
+      while (busy()) dp.step(1);
+    endtask
+
+    task set_rates(int unsigned depth, int unsigned mac_gap, int unsigned buffer_stall,
+                   int unsigned refuse, int unsigned ma_stall, int unsigned ma_max,
+                   int unsigned phv_gap, int unsigned ready);
+      buffer.depth = depth;
+      mac.gap_percent = mac_gap;
+      buffer.stall_percent = buffer_stall;
+      buffer.refuse_percent = refuse;
+      ma.stall_percent = ma_stall;
+      ma.stall_min = ma_max / 10 + 1;
+      ma.stall_max = ma_max;
+      dp.phv.gap_percent = phv_gap;
+      dp.sink.ready_percent = ready;
+    endtask
+
+    // Send every case, a few packets ahead of the parser
+    task run_cases();
+      tally(inputs.size() == cases.size(), $sformatf(
+            "input.pcap has %0d packets for %0d cases", inputs.size(), cases.size()));
+      foreach (cases[i]) begin
+        if (i >= inputs.size()) break;
+        cases[i].frame = inputs[i].data;
+        while (mac.queue.size() >= 4) dp.step(1);
+        send(cases[i]);
+        if (i % 100 == 99) $display("run: %0d packets sent", i + 1);
+      end
+      wait_all();
+    endtask
+
+    // Feed each output back in as the next input
+    task run_chain();
+      bytes_t current = inputs[0].data;
+      foreach (cases[i]) begin
+        cases[i].frame = current;
+        send(cases[i]);
+        while (busy() && !dp.board.out_length.exists(i)) dp.step(1);
+        wait_all();
+        if (!dp.board.out_data.exists(i)) begin
+          tally(1'b0, $sformatf("chain step %0d produced no packet, chain stopped", i));
+          break;
+        end
+        current = dp.board.out_data[i];
+        if (i % 100 == 99) $display("run: %0d chain steps done", i + 1);
+      end
+    endtask
+
+    // Compare the parser's counters with what was sent
+    task check_parser();
+      bit [31:0] value;
+      prs_read(PRS_PKT_IN, value);
+      tally(value == cases.size(), $sformatf("parser PKT_IN %0d, expected %0d", value, cases.size()
+            ));
+      prs_read(PRS_PHV_OUT, value);
+      tally(value == cases.size(), $sformatf("parser PHV_OUT %0d, expected %0d", value, cases.size()
+            ));
+      prs_read(PRS_ERRORS, value);
+      tally(value == ma.parse_errors, $sformatf(
+            "parser ERRORS %0d, %0d PHVs seen with o_phv_error", value, ma.parse_errors));
+      prs_read(PRS_ERR_STATUS, value);
+      tally(value[5:0] == ma.causes, $sformatf(
+            "parser ERR_STATUS %02x, causes seen %02x", value, ma.causes));
+      prs_read(PRS_STATUS, value);
+      tally(value[0], "parser STATUS.IDLE clear after the last packet");
+      $display("buffer: at most %0d of %0d beats held, parser output waited %0d cycles",
+               buffer.most, buffer.depth, buffer.full_waits);
+      $display("MAC: parser input stalled %0d cycles", mac.stalls);
+      $display("match-action: %0d stall spans, %0d cycles with the parser's PHV port held",
+               ma.spans, ma.held_cycles);
+    endtask
+
+    task run();
+      if (!$value$plusargs("TEST=%s", test_name)) test_name = "identity";
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "";
+      void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+      void'($urandom(seed));
+      dp.test_name = test_name;
+      dp.cases = cases_dir;
+      $display("test %s seed %0d cases %s", test_name, seed, cases_dir);
+      if (cases_dir == "") begin
+        tally(1'b0, "+CASES=<dir> is required");
+        dp.finish();
+      end
+
+      // Bring up both blocks
+      start();
+      dp.reset(4);
+      load_writes("prs_regs.txt", 1'b1);
+      load_writes("dp_regs.txt", 1'b0);
+      if (!read_packets() || !gdp_pcap::read_file(
+              {cases_dir, "/input.pcap"}, inputs
+          ) || inputs.size() == 0) begin
+        tally(1'b0, $sformatf("cannot read the cases in %s", cases_dir));
+        dp.finish();
+      end
+
+      // Traffic
+      case (test_name)
+        "identity", "errors", "multibeat", "rewrite", "vxlan": begin
+          set_rates(64, 10, 10, 5, 5, 40, 10, 80);
+          run_cases();
+        end
+        "deadlock": begin
+          set_rates(BUFFER_MIN, 0, 20, 0, 30, 3000, 20, 50);
+          dp.sink.stall_last = 1'b1;
+          fork
+            hold_sink(5, 2000);
+          join_none
+          run_cases();
+        end
+        "full_rate": begin
+          set_rates(BUFFER_MIN, 0, 0, 0, 0, 40, 0, 100);
+          mac.wire_pacing = 1'b1;
+          void'($value$plusargs("BUFFER=%d", buffer.depth));
+          run_cases();
+          tally(mac.stalls == 0, $sformatf(
+                "parser input stalled in %0d cycles at wire pacing, in packets %p",
+                mac.stalls,
+                mac.stalled
+                ));
+          tally(buffer.full_waits == 0, $sformatf(
+                "parser packet output waited on a full %0d-beat buffer in %0d cycles",
+                buffer.depth,
+                buffer.full_waits
+                ));
+        end
+        "monte_carlo": begin
+          set_rates(BUFFER_MIN, 0, 20, 0, 5, 40, 0, 70);
+          run_chain();
+        end
+        default: tally(1'b0, $sformatf("unknown test %s", test_name));
+      endcase
+
+      // Results
+      dp.drain();
+      dp.check_counters();
+      check_parser();
+      dp.write_outputs(cases.size());
+      dp.finish();
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,25 @@
+-f rtl/gdp.f
+rtl/gdp_prs_pkg.sv
+rtl/gdp_prs_apb_regs.sv
+rtl/gdp_prs_ingress.sv
+rtl/gdp_prs_stage.sv
+rtl/gdp_prs_tcam.sv
+rtl/gdp_prs_extract.sv
+rtl/gdp_prs_csum.sv
+rtl/gdp_prs_out.sv
+rtl/gdp_parser_top.sv
+dv/sva/gdp_fifo_track.sv
+dv/sva/gdp_fifo_sva.sv
+dv/sva/gdp_hdr_xbar_track.sv
+dv/sva/gdp_hdr_xbar_sva.sv
+dv/sva/gdp_apb_regs_track.sv
+dv/sva/gdp_apb_regs_sva.sv
+dv/sva/gdp_prog_table_track.sv
+dv/sva/gdp_prog_table_sva.sv
+dv/sva/gdp_merger_framer_track.sv
+dv/sva/gdp_merger_framer_sva.sv
+dv/top/gdp_tb_types_pkg.sv
+dv/top/gdp_ma_pkg.sv
+dv/top/gdp_tb_pkg.sv
+dv/joined/top/joined_pkg.sv
+dv/joined/top/tb_joined.sv
