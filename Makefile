@@ -51,7 +51,8 @@ COV_BUILD := $(BUILD)/cov
 
 .PHONY: all lint elab test unit-bins top-bin parser-bins joined-top-bin coverage synth formal pnr pnr-sta gls \
 	mutants clean $(addprefix lint-,deparser parser) $(addprefix elab-,deparser parser) \
-	$(addprefix test-,deparser parser joined) $(addprefix synth-,deparser parser)
+	$(addprefix test-,deparser parser joined) \
+	$(addprefix mutants-,deparser parser) $(addprefix synth-,deparser parser)
 
 all: lint elab test
 
@@ -227,9 +228,11 @@ gls:
 	  $(if $(GLS_CXX),--cxx $(GLS_CXX))
 
 # Run the planted faults
-mutants:
-	@mkdir -p $(BUILD)/mutants
-	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+mutants: $(addprefix mutants-,$(BLOCKS))
+
+$(addprefix mutants-,deparser parser): mutants-%:
+	@mkdir -p $(BUILD)/mutants-$*
+	$(PYTHON) dv/mutants/mutants.py run --block $* --build $(BUILD)/mutants-$* --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -12,7 +12,16 @@ import sys
 import tempfile
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+# Each block's table, its testbench folder and its build targets
+BLOCKS = {
+    "deparser": {"table": "mutants.tsv", "dv": "dv", "top": "top", "unit_target": "unit-bin-",
+                 "top_target": "top-bin", "scapy": "dv/scripts/gdp_scapy.py"},
+    "parser": {"table": "parser_mutants.tsv", "dv": "dv/parser", "top": "parser",
+               "unit_target": "parser-unit-bin-", "top_target": "parser-top-bin",
+               "scapy": "dv/parser/scripts/prs_scapy.py"},
+}
+BLOCK = BLOCKS["deparser"]
+TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$", re.M)
 
@@ -157,14 +166,19 @@ def run_one(row, build, timeout):
     if not apply(row, tree):
         return row, "line gone"
     kind, name = row["test"].split("/", 1)
-    target = "unit-bin-" + name if kind == "unit" else "top-bin"
+    name = name.split()[0]
+    target = BLOCK["unit_target"] + name if kind == "unit" else BLOCK["top_target"]
+    build_dir = "build/parser" if BLOCK is BLOCKS["parser"] else "build"
     done = subprocess.run(["make", "-C", tree, "--no-print-directory", target, "BUILD=build",
                            "BUILD_JOBS=1"], capture_output=True, text=True)
     if done.returncode != 0:
         return row, "no build"
-    done = subprocess.run([sys.executable, "dv/scripts/run_tests.py", "--build", "build",
-                           "--jobs", "1", "--only", row["test"], "--timeout", str(timeout)],
-                          cwd=tree, capture_output=True, text=True)
+    runner = [sys.executable, "dv/scripts/run_tests.py", "--build", build_dir, "--dv",
+              BLOCK["dv"], "--top", BLOCK["top"], "--scapy", BLOCK["scapy"], "--jobs", "1",
+              "--only", row["test"], "--timeout", str(timeout)]
+    if BLOCK is BLOCKS["parser"]:
+        runner.append("--no-check")
+    done = subprocess.run(runner, cwd=tree, capture_output=True, text=True)
     if "time-out" in done.stdout and done.returncode != 0:
         return row, "time-out"
     return row, "killed" if done.returncode != 0 else "survived"
@@ -209,7 +223,12 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=900)
+    for command in (draw_parser, run_parser):
+        command.add_argument("--block", choices=sorted(BLOCKS), default="deparser")
     options = parser.parse_args()
+    global BLOCK, TABLE
+    BLOCK = BLOCKS[options.block]
+    TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
     return draw(options) if options.command == "draw" else run(options)
 
 
