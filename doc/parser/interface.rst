@@ -455,7 +455,9 @@ as a burst of single-beat packets from a buffer, are held off with
 The input takes one beat per cycle. The capture holds two windows, so the
 next packet's window fills while an earlier one waits for its turn. The first
 beat of a packet waits while both hold windows that have not had their turns,
-and every beat waits while the packet output register is full.
+and every beat waits while the packet output register is full. So an idle
+block, with both outputs ready, takes a burst of single-beat packets at one
+per cycle for its first six packets and one every two cycles after that.
 
 Register map
 ------------

@@ -1,0 +1,4 @@
+-f rtl/gdp_parser.f
+dv/parser/top/prs_model_pkg.sv
+dv/parser/top/prs_tb_pkg.sv
+dv/parser/top/tb_parser.sv
