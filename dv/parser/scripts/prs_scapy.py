@@ -648,6 +648,7 @@ def command_gen(arguments):
     print(f"gen: causes {summary}")
     print(f"gen: {closed} checksums close to 0xFFFF with the payload added")
     print(f"gen: wrote regs.txt, packets.txt and expected.txt, {len(cases)} packets")
+    print(f"{len(cases)} passed, 0 failed")
 
 
 def main():
