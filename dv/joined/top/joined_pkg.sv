@@ -1,57 +1,16 @@
 // Joined testbench classes
 
-interface joined_if (
-    input logic clk
-);
-  logic          rst_n;
-
-  logic          s_tvalid;
-  logic          s_tready;
-  logic [ 511:0] s_tdata;
-  logic [  63:0] s_tkeep;
-  logic          s_tlast;
-  logic          s_tuser;
-
-  logic          m_tvalid;
-  logic          m_tready;
-  logic [ 511:0] m_tdata;
-  logic [  63:0] m_tkeep;
-  logic          m_tlast;
-  logic          m_tuser;
-
-  logic          phv_valid;
-  logic          phv_ready;
-  logic [1791:0] phv_data;
-  logic [  31:0] phv_bitmap;
-  logic [   3:0] phv_prog;
-  logic [   7:0] phv_offset;
-  logic [  15:0] phv_l4_csum;
-  logic [  15:0] phv_l4_sum;
-  logic          phv_error;
-  logic [   5:0] phv_cause;
-
-  logic          psel;
-  logic          penable;
-  logic          pwrite;
-  logic [  11:0] paddr;
-  logic [  31:0] pwdata;
-  logic [   3:0] pstrb;
-  logic [   2:0] pprot;
-  logic [  31:0] prdata;
-  logic          pready;
-  logic          pslverr;
-endinterface
-
 package joined_pkg;
   import gdp_tb_types_pkg::*;
   import gdp_tb_pkg::*;
-
-  // Parser registers
-  localparam bit [11:0] PRS_STATUS = 12'h008;
-  localparam bit [11:0] PRS_ERR_STATUS = 12'h018;
-  localparam bit [11:0] PRS_PKT_IN = 12'h020;
-  localparam bit [11:0] PRS_PHV_OUT = 12'h024;
-  localparam bit [11:0] PRS_ERRORS = 12'h028;
+  import prs_model_pkg::PRS_STATUS;
+  import prs_model_pkg::PRS_ERR_STATUS;
+  import prs_model_pkg::PRS_PKT_IN;
+  import prs_model_pkg::PRS_PHV_OUT;
+  import prs_model_pkg::PRS_ERRORS;
+  import prs_model_pkg::prs_result_t;
+  import prs_model_pkg::prs_result_diff;
+  import prs_tb_pkg::phv_sample;
 
   localparam int BUFFER_MIN = 32;
   localparam int HANG_LIMIT = 20000;
@@ -101,17 +60,17 @@ package joined_pkg;
 
   // MAC feeding the parser input
   class joined_mac;
-    virtual joined_if jif;
-    joined_case       queue       [$];
-    int unsigned      gap_percent;
-    int unsigned      beat;
-    bit               offering;
-    bit               wire_pacing;
-    real              next_start;
-    int unsigned      stalls;
-    int unsigned      stalled     [$];
+    virtual prs_if jif;
+    joined_case    queue       [$];
+    int unsigned   gap_percent;
+    int unsigned   beat;
+    bit            offering;
+    bit            wire_pacing;
+    real           next_start;
+    int unsigned   stalls;
+    int unsigned   stalled     [$];
 
-    function new(virtual joined_if jif);
+    function new(virtual prs_if jif);
       this.jif = jif;
     endfunction
 
@@ -181,24 +140,24 @@ package joined_pkg;
 
   // Packet buffer between the parser's packet output and the deparser's payload port
   class joined_buffer;
-    virtual joined_if         jif;
-    virtual gdp_if            vif;
-    int unsigned              depth               = 64;
-    int unsigned              stall_percent;
-    int unsigned              refuse_percent;
-    bit               [511:0] data_q         [$];
-    bit               [ 63:0] keep_q         [$];
-    bit                       last_q         [$];
-    bit                       user_q         [$];
-    joined_case               sent           [$];
-    int unsigned              in_beat;
-    bit                       in_ok               = 1'b1;
-    string                    in_detail;
-    bit                       offering;
-    int unsigned              most;
-    int unsigned              full_waits;
+    virtual prs_if         jif;
+    virtual gdp_if         vif;
+    int unsigned           depth               = 64;
+    int unsigned           stall_percent;
+    int unsigned           refuse_percent;
+    bit            [511:0] data_q         [$];
+    bit            [ 63:0] keep_q         [$];
+    bit                    last_q         [$];
+    bit                    user_q         [$];
+    joined_case            sent           [$];
+    int unsigned           in_beat;
+    bit                    in_ok               = 1'b1;
+    string                 in_detail;
+    bit                    offering;
+    int unsigned           most;
+    int unsigned           full_waits;
 
-    function new(virtual joined_if jif, virtual gdp_if vif);
+    function new(virtual prs_if jif, virtual gdp_if vif);
       this.jif = jif;
       this.vif = vif;
     endfunction
@@ -304,20 +263,20 @@ package joined_pkg;
 
   // Match-action stage between the parser's PHV port and the deparser's PHV driver
   class joined_ma;
-    virtual joined_if       jif;
-    gdp_phv_driver          phv;
-    joined_case             sent          [$];
-    int unsigned            depth              = 4;
-    int unsigned            stall_percent;
-    int unsigned            stall_min          = 1;
-    int unsigned            stall_max          = 40;
-    int unsigned            hold;
-    int unsigned            spans;
-    int unsigned            held_cycles;
-    int unsigned            parse_errors;
-    bit               [5:0] causes;
+    virtual prs_if       jif;
+    gdp_phv_driver       phv;
+    joined_case          sent          [$];
+    int unsigned         depth              = 4;
+    int unsigned         stall_percent;
+    int unsigned         stall_min          = 1;
+    int unsigned         stall_max          = 40;
+    int unsigned         hold;
+    int unsigned         spans;
+    int unsigned         held_cycles;
+    int unsigned         parse_errors;
+    bit            [5:0] causes;
 
-    function new(virtual joined_if jif, gdp_phv_driver phv);
+    function new(virtual prs_if jif, gdp_phv_driver phv);
       this.jif = jif;
       this.phv = phv;
     endfunction
@@ -328,42 +287,19 @@ package joined_pkg;
 
     // Check the parse against the expected one
     function void check(joined_case c);
-      string detail = "";
-      int    wrong = -1;
-      for (int b = 0; b < 224; b++) begin
-        if (jif.phv_data[8*b+:8] !== c.phv[b]) begin
-          wrong = b;
-          break;
-        end
-      end
-      if (jif.phv_bitmap !== c.bitmap)
-        detail = {detail, $sformatf(" bitmap %08x/%08x", jif.phv_bitmap, c.bitmap)};
-      if (jif.phv_prog !== c.prog)
-        detail = {detail, $sformatf(" prog %0d/%0d", jif.phv_prog, c.prog)};
-      if (jif.phv_offset !== c.offset)
-        detail = {detail, $sformatf(" P %0d/%0d", jif.phv_offset, c.offset)};
-      if (jif.phv_l4_csum !== c.l4_csum)
-        detail = {detail, $sformatf(" C %04x/%04x", jif.phv_l4_csum, c.l4_csum)};
-      if (jif.phv_l4_sum !== c.l4_sum)
-        detail = {detail, $sformatf(" m %04x/%04x", jif.phv_l4_sum, c.l4_sum)};
-      if (jif.phv_error !== c.error || jif.phv_cause !== c.cause) begin
-        detail = {
-          detail,
-          $sformatf(" error %b cause %02x/%b %02x", jif.phv_error, jif.phv_cause, c.error, c.cause)
-        };
-      end
-      if (wrong >= 0) begin
-        detail = {
-          detail,
-          $sformatf(
-              " PHV byte %0d is %02x, expected %02x", wrong, jif.phv_data[8*wrong+:8], c.phv[wrong]
-          )
-        };
-      end
-      tally(
-          detail == "", $sformatf(
-          "parser PHV of packet %0d (%0d bytes), seen/expected:%s", c.index, c.frame.size(), detail
-          ));
+      prs_result_t expected;
+      string       detail;
+      for (int b = 0; b < 224; b++) expected.phv[8*b+:8] = c.phv[b];
+      expected.bitmap = c.bitmap;
+      expected.prog = c.prog;
+      expected.offset = c.offset;
+      expected.l4_csum = c.l4_csum;
+      expected.l4_sum = c.l4_sum;
+      expected.error = c.error;
+      expected.cause = c.cause;
+      detail = prs_result_diff(expected, phv_sample(jif));
+      tally(detail == "", $sformatf(
+            "parser PHV of packet %0d (%0d bytes): %s", c.index, c.frame.size(), detail));
     endfunction
 
     // Rewrite the PHV and pass it on
@@ -425,20 +361,20 @@ package joined_pkg;
 
   // Both blocks, with the deparser's own bench on the deparser side
   class joined_bench;
-    virtual joined_if jif;
-    gdp_bench         dp;
-    joined_mac        mac;
-    joined_buffer     buffer;
-    joined_ma         ma;
-    joined_case       cases         [$];
-    gdp_packet        inputs        [$];
-    string            test_name;
-    string            cases_dir;
-    int unsigned      seed;
-    int unsigned      last_progress;
-    int unsigned      max_cycles         = 3000000;
+    virtual prs_if jif;
+    gdp_bench      dp;
+    joined_mac     mac;
+    joined_buffer  buffer;
+    joined_ma      ma;
+    joined_case    cases         [$];
+    gdp_packet     inputs        [$];
+    string         test_name;
+    string         cases_dir;
+    int unsigned   seed;
+    int unsigned   last_progress;
+    int unsigned   max_cycles         = 3000000;
 
-    function new(virtual joined_if jif, virtual gdp_if vif);
+    function new(virtual prs_if jif, virtual gdp_if vif);
       this.jif = jif;
       dp = new(vif);
       mac = new(jif);

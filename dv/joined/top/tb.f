@@ -1,3 +1,4 @@
++incdir+dv/parser/top
 -f rtl/gdp.f
 rtl/gdp_prs_pkg.sv
 rtl/gdp_prs_apb_regs.sv
@@ -21,5 +22,7 @@ dv/sva/gdp_merger_framer_sva.sv
 dv/top/gdp_tb_types_pkg.sv
 dv/top/gdp_ma_pkg.sv
 dv/top/gdp_tb_pkg.sv
+dv/parser/top/prs_model_pkg.sv
+dv/parser/top/prs_tb_pkg.sv
 dv/joined/top/joined_pkg.sv
 dv/joined/top/tb_joined.sv

@@ -188,6 +188,20 @@ package prs_tb_pkg;
     return data;
   endfunction
 
+  // Sample the PHV port
+  function automatic prs_result_t phv_sample(virtual prs_if vif);
+    prs_result_t seen;
+    seen.phv = vif.phv_data;
+    seen.bitmap = vif.phv_bitmap;
+    seen.prog = vif.phv_prog;
+    seen.offset = vif.phv_offset;
+    seen.l4_csum = vif.phv_l4_csum;
+    seen.l4_sum = vif.phv_l4_sum;
+    seen.error = vif.phv_error;
+    seen.cause = vif.phv_cause;
+    return seen;
+  endfunction
+
   // Expected PHV of one packet, with the model version it was predicted under
   typedef struct {
     prs_result_t result;
@@ -415,19 +429,6 @@ package prs_tb_pkg;
       last_version = model_version;
     endfunction
 
-    function prs_result_t sample ();
-      prs_result_t seen;
-      seen.phv = vif.phv_data;
-      seen.bitmap = vif.phv_bitmap;
-      seen.prog = vif.phv_prog;
-      seen.offset = vif.phv_offset;
-      seen.l4_csum = vif.phv_l4_csum;
-      seen.l4_sum = vif.phv_l4_sum;
-      seen.error = vif.phv_error;
-      seen.cause = vif.phv_cause;
-      return seen;
-    endfunction
-
     // Note the first cycle a PHV is offered
     function void offered(prs_item item);
       int unsigned forwarded = 0;
@@ -489,7 +490,7 @@ package prs_tb_pkg;
     endfunction
 
     function void take();
-      prs_result_t seen = sample ();
+      prs_result_t seen = phv_sample(vif);
       prs_item     item;
       last_handshake = now_cycle;
       phv_out++;

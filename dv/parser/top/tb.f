@@ -1,3 +1,4 @@
++incdir+dv/parser/top
 -f rtl/gdp_parser.f
 dv/parser/top/prs_model_pkg.sv
 dv/parser/top/prs_tb_pkg.sv

@@ -10,43 +10,7 @@ module tb_parser;
 
   prs_if bus (.clk(clk));
 
-  gdp_parser_top dut (
-      .i_clk        (clk),
-      .i_rst_n      (bus.rst_n),
-      .i_test_enable(1'b0),
-      .i_s_tvalid   (bus.s_tvalid),
-      .o_s_tready   (bus.s_tready),
-      .i_s_tdata    (bus.s_tdata),
-      .i_s_tkeep    (bus.s_tkeep),
-      .i_s_tlast    (bus.s_tlast),
-      .i_s_tuser    (bus.s_tuser),
-      .o_m_tvalid   (bus.m_tvalid),
-      .i_m_tready   (bus.m_tready),
-      .o_m_tdata    (bus.m_tdata),
-      .o_m_tkeep    (bus.m_tkeep),
-      .o_m_tlast    (bus.m_tlast),
-      .o_m_tuser    (bus.m_tuser),
-      .o_phv_valid  (bus.phv_valid),
-      .i_phv_ready  (bus.phv_ready),
-      .o_phv_data   (bus.phv_data),
-      .o_phv_bitmap (bus.phv_bitmap),
-      .o_phv_prog   (bus.phv_prog),
-      .o_phv_offset (bus.phv_offset),
-      .o_phv_l4_csum(bus.phv_l4_csum),
-      .o_phv_l4_sum (bus.phv_l4_sum),
-      .o_phv_error  (bus.phv_error),
-      .o_phv_cause  (bus.phv_cause),
-      .i_psel       (bus.psel),
-      .i_penable    (bus.penable),
-      .i_pwrite     (bus.pwrite),
-      .i_paddr      (bus.paddr),
-      .i_pwdata     (bus.pwdata),
-      .i_pstrb      (bus.pstrb),
-      .i_pprot      (bus.pprot),
-      .o_prdata     (bus.prdata),
-      .o_pready     (bus.pready),
-      .o_pslverr    (bus.pslverr)
-  );
+  `include "prs_dut.svh"
 
   // Handshake rules
   input_held :
