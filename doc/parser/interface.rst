@@ -459,6 +459,26 @@ and every beat waits while the packet output register is full. So an idle
 block, with both outputs ready, takes a burst of single-beat packets at one
 per cycle for its first six packets and one every two cycles after that.
 
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Target
+   * - Clock
+     - 320 MHz, 3.125 ns at the slow corner (WC) of ASAP7
+   * - Latency
+     - Fixed, at most 28 cycles from W to ``o_phv_valid`` for a packet that
+       finds the block idle (27 as specified above)
+   * - Throughput
+     - One packet every two cycles, no input stall at 100GbE wire pacing for
+       every frame length from 64 to 9,216 bytes
+   * - Cell area from ``make synth BLOCK=parser``
+     - Under 45,000 um2
+
 Register map
 ------------
 
