@@ -34,6 +34,10 @@ parser_NICK := gdp_parser
 parser_TARGET := 45000
 parser_HANDSHAKES := o_phv_valid o_s_tready o_pready o_m_tvalid
 parser_STUBS := syn/stubs/ICGx1_ASAP7_75t_R.v
+deparser_UNITS :=
+parser_UNITS := u_ingress g_stage u_tcam u_extract u_csum u_out u_regs
+deparser_LOOKUP :=
+parser_LOOKUP := u_tcam/g_port
 deparser_WAIVERS :=
 parser_WAIVERS := rtl/gdp_parser_lint.vlt
 
@@ -161,15 +165,18 @@ $(addprefix synth-,deparser parser): synth-%:
 	TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth-$* -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/$($*_SYN) WORK_HOME=$(CURDIR)/$(BUILD)/synth-$* synth
 	$(PYTHON) syn/report.py --work $(BUILD)/synth-$* --nickname $($*_NICK) --top $($*_TOP) \
-	  --target $($*_TARGET)
+	  --target $($*_TARGET) | tee $(BUILD)/synth-$*/area.log
 	GDP_LIBS="$$($(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$($*_SYN) \
 	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	GDP_NETLIST=$(BUILD)/synth-$*/results/asap7/$($*_NICK)/base/1_2_yosys.v \
 	GDP_TOP=$($*_TOP) DESIGN_NAME=$($*_TOP) GDP_HANDSHAKES="$($*_HANDSHAKES)" \
+	GDP_UNITS="$($*_UNITS)" GDP_LOOKUP="$($*_LOOKUP)" \
 	GDP_SDC=syn/constraint.sdc sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth-$*/sta.log
 	@grep -q "^wns" $(BUILD)/synth-$*/sta.log || { echo "synth: no timing summary"; exit 1; }
 	@grep -q "^sta: no port-to-port path" $(BUILD)/synth-$*/sta.log || \
 	  { echo "synth: port-to-port check failed or did not run"; exit 1; }
+	@grep -q "meets the target" $(BUILD)/synth-$*/area.log || \
+	  { echo "synth: $* cell area misses its target or was not reported"; exit 1; }
 
 # Run every SymbiYosys proof
 formal:

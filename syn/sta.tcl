@@ -48,3 +48,35 @@ report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registe
   -format end -group_path_count 5
 report_wns
 report_tns
+
+# Collect the register pins whose full name starts with a prefix
+proc prefix_pins {pins prefix} {
+  set found {}
+  foreach pin $pins {
+    if {[string match "${prefix}*" [get_full_name $pin]]} {
+      lappend found $pin
+    }
+  }
+  return $found
+}
+
+# Report the worst path into each unit's registers
+if {[info exists ::env(GDP_UNITS)] && $::env(GDP_UNITS) ne ""} {
+  set data_pins [all_registers -data_pins]
+  foreach unit $::env(GDP_UNITS) {
+    puts "sta: worst path into the registers of $unit"
+    report_checks -path_delay max -to [prefix_pins $data_pins $unit] -format end \
+      -group_path_count 1
+  }
+}
+
+# Report both cycles of a lookup, into and out of the TCAM's port registers
+if {[info exists ::env(GDP_LOOKUP)] && $::env(GDP_LOOKUP) ne ""} {
+  set port_d [prefix_pins [all_registers -data_pins] $::env(GDP_LOOKUP)]
+  set port_ck [prefix_pins [all_registers -clock_pins] $::env(GDP_LOOKUP)]
+  puts "sta: lookup compare cycle, into the TCAM port registers"
+  report_checks -path_delay max -to $port_d -digits 1
+  puts "sta: lookup resolve cycle, from the TCAM port registers"
+  report_checks -path_delay max -from $port_ck -digits 1
+}
+

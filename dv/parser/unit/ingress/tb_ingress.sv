@@ -248,6 +248,11 @@ module tb_ingress;
         end
       end
 
+      // Old generation of the held X state
+      if (old_gen !== (x_pending && (x_init.gen != start.gen))) begin
+        fail("o_old_gen differs from the held X state's generation");
+      end
+
       // Initial state
       if (init.valid) begin
         if (phase == PH_X_STATE) begin
