@@ -11,6 +11,20 @@ Each has its reason.
 
    * - Item
      - Reason
+   * - Cell area misses its target
+     - ``make synth BLOCK=parser`` gives 71,166 um2 against the target of
+       45,000 um2, and the target stays. Every unit but the register file is
+       over its plan row: extraction 27,543 against 10,500, the stages 20,752
+       against 14,500, the TCAM 14,417 against 10,500, checksum 3,258 against
+       2,000, ingress 3,098 against 2,000 (its second window buffer is not in
+       the plan) and the output buffer 1,778 against 1,200. This was the first
+       synthesis of the parser, and no area change has been tried. Options
+       not yet tried are fewer extraction lanes over more cycles (the plan's
+       fallback, which costs latency that the 28-cycle target leaves only one
+       cycle of), rotators that shift by the header start only once per
+       packet, a TCAM that stores the masked value so that its compare needs
+       one gate less per bit, and a key select that shares its first levels
+       between the two turns of a stage
    * - No layout of the parser
      - ``make pnr`` has no configuration for the parser's units yet, so no
        routed timing, hold or DRC figure exists for it

@@ -218,6 +218,88 @@ before the framer held
 `o_m_tlast` and `o_m_tuser` low without a beat, failed the reset check with
 those two outputs unknown in every cycle (320 of 448).
 
+## Parser
+
+The parser is the deparser's companion block, usable alone. It takes packets
+from the MAC on a 512-bit AXI4-Stream, walks a parse graph of 64 TCAM entries
+over the first 256 bytes of each packet, and produces one PHV per packet with
+the deparser's metadata (bitmap, program index, P, C and m), an error flag and
+its causes. Every packet is forwarded unchanged to the packet buffer. Its top
+is `gdp_parser_top`, its file list `rtl/gdp_parser.f`, its specification
+`doc/parser/interface.rst`, and its C header `sw/include/gdp_prs_regs.h`.
+
+```
+  packet in --> gdp_prs_ingress: skid, packet output register ----------------> packet out
+                  |  two 256-byte window buffers, length, UPSTREAM, turns
+                  v
+                gdp_prs_stage x5: two packets each, two lookups per packet  <--> gdp_prs_tcam
+                  |  key bytes, length, position, bitmap, marks, headers        (64 entries,
+                  v                                                             5 lookup ports)
+                gdp_prs_extract: 5 rotate-and-mask lanes, PHV register
+                  |                        gdp_prs_csum: C, m, ODD
+                  v                          |
+                gdp_prs_out: 2-entry PHV and metadata buffer <-------+--------> PHV out
+  APB4 -------> gdp_prs_apb_regs: START, programs, staging, COMMIT, READBACK, counters
+```
+
+Features:
+
+- A 41-bit key per lookup (generation bit, 8-bit state, four key bytes at
+  offsets of 0 to 63 from the header start), lowest-numbered valid match.
+- Actions with a header length that is a constant or a constant plus a nibble
+  times 4 or a byte times 8 (IPv4 IHL, TCP data offset, IPv6 extension
+  length), lookahead steps, DONE, a bitmap bit, extraction to any PHV byte,
+  the program index and the IP and L4 marks.
+- Up to 10 lookups a packet in five stages, one packet every two cycles, and
+  a fixed latency of 27 cycles from the window's last beat for a packet that
+  finds the block idle.
+- C and m for the deparser's UDP update, with IPv4 and IPv6 pseudo-headers,
+  UDP-style and IP-derived L4 lengths and the zero rule.
+- Errors NO_MATCH, DEPTH, WINDOW, SHORT, ODD and UPSTREAM, each sending the
+  packet to the error program.
+- Graph changes under traffic through the generation bit and the drain bit
+  STATUS.DRAIN, and entry commits that every lookup sees whole.
+
+The design notes are `doc/parser/design.rst`, the plan review is
+`doc/parser/design_review.rst`, and the open items are in
+`doc/parser/known_issues.rst`.
+
+### Parser results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Latency, last window beat to PHV valid, idle block | fixed, at most 28 cycles | 27 cycles for both turns | `make test` (`parser/top/latency`) |
+| Input stalls at 100GbE wire pacing, 64 to 9,216 bytes | none | none in 238 frames at the top, and none for every length from 64 to 300 bytes and 9,216 bytes at the ingress | `make test` (`parser/top/wire_pace`, `parser/unit/ingress`) |
+| Single-beat burst | one every two cycles | six in consecutive cycles while the buffers fill, then one every two cycles | `make test` (`parser/top/burst`) |
+| Parser tests | pass | 47 runs (38 top-level, 9 unit) | `make test BLOCK=parser` |
+| Joined parser and deparser tests | pass | 11 runs, and the 32-beat full-rate run fails as listed | `make test BLOCK=joined` |
+| Cell area | under 45,000 um2 | 71,166 um2, misses (see below) | `make synth BLOCK=parser` |
+| Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,129 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,309 ps register to register | `make synth BLOCK=parser` |
+| Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,716 ps arrival, 1,309 ps slack | `make synth BLOCK=parser` |
+| Lookup resolve cycle, TCAM port register to the stage state | within the cycle | 1,681 ps arrival, 1,356 ps slack | `make synth BLOCK=parser` |
+| Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth BLOCK=parser` |
+| Planted faults | 30, at most 2 waived | see `make mutants BLOCK=parser` in the closing CI run | `make mutants BLOCK=parser` |
+
+Area by unit from `make synth BLOCK=parser`, against the plan's budget rows.
+The parser misses its area target by 26,166 um2. Extraction alone is 17,043
+um2 over its row, because each of its five lanes is a 256-byte rotator of
+eight levels. The known-issues list gives the options that were not tried.
+
+| Unit | Area (um2) | Budget (um2) |
+|---|---|---|
+| `gdp_prs_stage`, five, with two window copies each | 20,752 | 14,500 |
+| `gdp_prs_tcam`, 64 entries and five lookup ports | 14,417 | 10,500 |
+| `gdp_prs_extract`, five lanes, its window and the PHV register | 27,543 | 10,500 |
+| `gdp_prs_csum` | 3,258 | 2,000 |
+| `gdp_prs_ingress`, two window buffers | 3,098 | 2,000 |
+| `gdp_prs_out` | 1,778 | 1,200 |
+| `gdp_prs_apb_regs` | 321 | 1,200 |
+| Margin | | 3,100 |
+| Block | 71,166 | 45,000 |
+
+Timing before placement uses ideal clocks and no wire load, and every unit
+has over 1.1 ns of slack there. The parser has not been laid out.
+
 ## Building and testing
 
 The test command is:
@@ -226,15 +308,20 @@ The test command is:
 make test
 ```
 
-It builds the unit and top-level testbenches with Verilator and runs every
-test in `dv/unit` and `dv/top/tests.txt`, including the scapy and tshark
-checks of the pcap suites. The other targets are `make lint` (Verilator
+It builds the unit and top-level testbenches of both blocks with Verilator
+and runs every test in `dv/unit` and `dv/top/tests.txt` (deparser),
+`dv/parser/unit` and `dv/parser/top/tests.txt` (parser) and
+`dv/joined/top/tests.txt` (the two blocks joined), including the scapy and
+tshark checks. `BLOCK=deparser`, `BLOCK=parser` or `BLOCK=joined` runs one
+set, and `BLOCK` also picks the block of `make lint`, `make elab`,
+`make synth` and `make mutants`. The other targets are `make lint` (Verilator
 `-Wall` and slang on the simulation and asap7 builds), `make elab` (Yosys
 elaboration with latch, loop and driver checks), `make coverage` (the same
 tests on coverage builds, with the 90 % limits and the cover points),
 `make formal` (the SymbiYosys proofs), `make mutants` (the planted faults) and
 `make synth` (the OpenROAD flow's synthesis on asap7). `.ci/run` installs
-tshark and scapy and runs lint, elab, test, coverage, formal and mutants.
+tshark and scapy and runs lint, elab, test and mutants for both blocks, the
+joined tests, and coverage and formal for the deparser.
 `make pnr` and `make gls` stay outside CI. A run of `.ci/run` on a fresh
 clone took 1,780 s on the 8-core development machine with one layout running
 beside it.
