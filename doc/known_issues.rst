@@ -12,6 +12,14 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
 
    * - Item
      - Reason
+   * - The clock uncertainty is not yet in the layout figures
+     - Both constraint files now set 80 ps of setup and 20 ps of hold
+       uncertainty. The layout figures in the README were measured before it.
+       The routed databases of the five laid-out units are not kept between
+       runs, so ``make pnr-sta`` could not time them again, and each needs a
+       new ``make pnr`` run with the current SDC. The packet pipeline had
+       15.3 ps of setup slack at WC after global routing without the
+       uncertainty, so it will need its budgets moved or its RTL changed
    * - No routed layout of the packet pipeline
      - The release check of ``make pnr`` is not met for ``gdp_pkt_pipe``. The
        first run had -75 ps of setup slack at WC after clock tree synthesis on
@@ -26,8 +34,12 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        routing could start only after the updater's, because the machine
        holds one detailed routing (16.4 GB for this unit) at a time. Its
        first pass took 27 minutes and left 21,776 violations, and it was
-       stopped in the second pass when work ended. Routed timing, hold and
-       the DRC count of this unit are not measured
+       stopped in the second pass when work ended. A fourth run on the same
+       RTL and SDC was again clean through global routing. Its first detailed routing pass took 43 minutes and
+       15.7 GB and again left 21,776 violations. It was stopped 20 minutes
+       into the second pass, at 16,966 violations, because the CI run needed
+       the memory. Routed timing, hold and the DRC count of this
+       unit are not measured
    * - No routed layout of the crossbar
      - The release check of ``make pnr`` is not met for ``gdp_hdr_xbar``. At
        ``UNIT_SIZE=lanes8`` and 40 % utilization, global routing was still
