@@ -53,13 +53,13 @@ plan review in `doc/design_review.rst` and the open items in
 |---|---|---|---|
 | Latency, PHV handshake to first output beat | fixed, at most 12 cycles | 10 cycles for P of 0, 63, 64, 132, 255 and H of 0, 42, 64, 192 | `make test` (`top/latency`) |
 | Idle output cycles, back-to-back packets, 64 to 9,216 bytes, 0 to 128 pushed | 0 | 0 in 700,801 beats | `make test` (`top/zero_idle`) |
-| Cell area, the 16 program table tiles included | under 40,000 um2 | 37,454 um2 | `make synth` |
-| Setup slack at 3.125 ns, slow corner, before placement | no negative slack | worst 729 ps (`o_phv_ready` against its 40 % output budget), 1,235 ps register to register | `make synth` |
-| Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth` |
+| Cell area, the 16 program table tiles included | under 40,000 um2 | 37,454 um2 | `make synth BLOCK=deparser` |
+| Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 649 ps (`o_phv_ready` against its 40 % output budget), 1,155 ps register to register | `make synth BLOCK=deparser` |
+| Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth BLOCK=deparser` |
 | RTL lines and branches hit | 90 % each | 860 of 860 lines, 250 of 250 branches, 3 constant functions and 1 layout-only branch excluded | `make coverage` |
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage` |
 | Proofs and covers | pass, each with its depth | 15 of 15 (see below) | `make formal` |
-| Planted faults | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
+| Planted faults | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants BLOCK=deparser` |
 
 The proofs, with what was reduced, are listed in `doc/testplan.rst`:
 
@@ -278,7 +278,7 @@ The design notes are `doc/parser/design.rst`, the plan review is
 | Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,716 ps arrival, 1,309 ps slack | `make synth BLOCK=parser` |
 | Lookup resolve cycle, TCAM port register to the stage state | within the cycle | 1,681 ps arrival, 1,356 ps slack | `make synth BLOCK=parser` |
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth BLOCK=parser` |
-| Planted faults | 30, at most 2 waived | see `make mutants BLOCK=parser` in the closing CI run | `make mutants BLOCK=parser` |
+| Planted faults | 30, at most 2 waived | 29 killed, 1 waived as equivalent (`dv/mutants/parser_mutants.tsv`) | `make mutants BLOCK=parser` |
 
 Area by unit from `make synth BLOCK=parser`, against the plan's budget rows.
 The parser misses its area target by 26,166 um2. Extraction alone is 17,043
@@ -323,8 +323,8 @@ tests on coverage builds, with the 90 % limits and the cover points),
 tshark and scapy and runs lint, elab, test and mutants for both blocks, the
 joined tests, and coverage and formal for the deparser.
 `make pnr` and `make gls` stay outside CI. A run of `.ci/run` on a fresh
-clone took 1,780 s on the 8-core development machine with one layout running
-beside it.
+clone with an empty HOME took 3,121 s on the 8-core development machine, with
+the deparser's synthesis running beside it.
 
 You need Verilator 5.052 with `verilator_coverage`, slang, Yosys with
 `read_slang`, SymbiYosys with bitwuzla and yosys-abc, Python 3 with scapy
