@@ -28,8 +28,10 @@ set_clock_latency -source $tree_latency [get_clocks io_clock]
 # Clock uncertainty
 # Setup keeps 80 ps, about 2.5 % of the period, for the PLL's jitter and a sign-off margin.
 # Hold keeps 20 ps for the clock skew and jitter that the timing model leaves out.
-set_clock_uncertainty -setup 80 [all_clocks]
-set_clock_uncertainty -hold 20 [all_clocks]
+# Only the flops' clock carries it. An output port is a budget point inside the cycle, and the
+# flop that captures the path in the next unit takes the uncertainty once for the whole path.
+set_clock_uncertainty -setup 80 [get_clocks core_clock]
+set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
 # Fastest clock-to-output of a neighbour's flop and hold margin of its capture, at BC
 set launch_min 20
@@ -57,12 +59,12 @@ proc port_in {ports arrival} {
 }
 
 # Set the time after the clock reaches the flops by which an output group must be valid
+# Outputs are timed against the virtual clock, whose source latency carries the tree delay.
 # Hold at a unit boundary is checked once, at the capturing unit's inputs.
 proc port_out {ports required} {
   set found [budget_ports $ports]
-  set_output_delay -max [expr {$::clk_period - $::tree_latency - $required}] \
-    -clock core_clock $found
-  set_output_delay -min $::capture_min -clock core_clock $found
+  set_output_delay -max [expr {$::clk_period - $required}] -clock io_clock $found
+  set_output_delay -min [expr {$::capture_min + $::tree_latency}] -clock io_clock $found
 }
 
 # Common arrival and required times
