@@ -56,7 +56,8 @@ COV_BUILD := $(BUILD)/cov
 .PHONY: all lint elab test unit-bins top-bin parser-bins joined-top-bin coverage synth formal pnr pnr-sta gls \
 	mutants clean $(addprefix lint-,deparser parser) $(addprefix elab-,deparser parser) \
 	$(addprefix test-,deparser parser joined) \
-	$(addprefix mutants-,deparser parser) $(addprefix synth-,deparser parser)
+	$(addprefix mutants-,deparser parser) $(addprefix synth-,deparser parser) \
+	$(addprefix formal-,deparser parser)
 
 all: lint elab test
 
@@ -179,9 +180,11 @@ $(addprefix synth-,deparser parser): synth-%:
 	  { echo "synth: $* cell area misses its target or was not reported"; exit 1; }
 
 # Run every SymbiYosys proof
-formal:
+formal: $(addprefix formal-,$(BLOCKS))
+
+$(addprefix formal-,deparser parser): formal-%:
 	@mkdir -p $(BUILD)
-	TMPDIR=/tmp $(PYTHON) formal/run_formal.py --build $(BUILD) --jobs $(JOBS)
+	TMPDIR=/tmp $(PYTHON) formal/run_formal.py --block $* --build $(BUILD) --jobs $(JOBS)
 
 # Lay out one unit
 UNIT ?= gdp_valid_decoder

@@ -14,6 +14,10 @@ ROOT = os.path.dirname(FORMAL)
 DONE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 MARGIN = 60
 
+# Proof lists of the blocks, and the known issues that each list's expected failures refer to
+BLOCKS = {"deparser": "proofs.txt", "parser": os.path.join("parser", "proofs.txt")}
+ISSUES = {".": "doc/known_issues.rst", "parser": "doc/parser/known_issues.rst"}
+
 
 def read_list(path):
     """Return (name, sby file, task, xfail) for each line of the proof list."""
@@ -32,13 +36,14 @@ def read_list(path):
     return proofs
 
 
-def describe(sby, task):
+def describe(sby, task, folder=FORMAL):
     """Read the engine, kind, depth and time limit of one task from its sby file."""
-    done = subprocess.run(["sby", "--dumpcfg", sby, task], cwd=FORMAL, capture_output=True,
+    done = subprocess.run(["sby", "--dumpcfg", sby, task], cwd=folder, capture_output=True,
                           text=True, check=True)
     section = None
     options = {}
     engines = []
+    structural = False
     for line in done.stdout.splitlines():
         line = line.strip()
         if line.startswith("["):
@@ -48,10 +53,14 @@ def describe(sby, task):
             options[key] = value.strip()
         elif line and section == "engines":
             engines.append(line)
+        elif section == "script" and line.startswith("select -assert"):
+            structural = True
     mode = options.get("mode", "")
     engine = " ".join(engines)
     depth = options.get("depth", "20")
-    if mode == "prove" and "pdr" in engine:
+    if structural:
+        kind, depth = "structural (yosys)", "-"
+    elif mode == "prove" and "pdr" in engine:
         kind, depth = "unbounded (pdr)", "-"
     elif mode == "prove":
         kind = "unbounded (k-induction)"
@@ -62,10 +71,10 @@ def describe(sby, task):
     return engine, kind, depth, int(options.get("timeout", "0"))
 
 
-def run_proof(proof, build):
+def run_proof(proof, build, folder=FORMAL):
     """Run one task and return its result word, seconds and log."""
     name, sby, task, _ = proof
-    engine, kind, depth, limit = describe(sby, task)
+    engine, kind, depth, limit = describe(sby, task, folder)
     workdir = os.path.join(build, name)
     log = os.path.join(build, name + ".log")
     command = ["sby", "-f", "-d", workdir, sby, task]
@@ -75,7 +84,7 @@ def run_proof(proof, build):
         output = "formal: no timeout option in %s task %s\n" % (sby, task)
     else:
         try:
-            done = subprocess.run(command, cwd=FORMAL, capture_output=True, text=True,
+            done = subprocess.run(command, cwd=folder, capture_output=True, text=True,
                                   timeout=limit + MARGIN)
             output = done.stdout + done.stderr
             found = DONE.findall(output)
@@ -89,7 +98,8 @@ def run_proof(proof, build):
             output += "\nformal: wall-clock time-out after %d s\n" % (limit + MARGIN)
             result = "TIMEOUT"
     with open(log, "w") as handle:
-        handle.write("$ (cd formal && " + " ".join(command) + ")\n" + output)
+        handle.write("$ (cd %s && " % os.path.relpath(folder, ROOT) + " ".join(command) + ")\n"
+                     + output)
     return name, engine, kind, depth, result, time.time() - start, log
 
 
@@ -98,11 +108,28 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", default="", help="run proofs whose name contains this")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="deparser",
+                        help="run the proof list of this block")
+    parser.add_argument("--proofs", default="",
+                        help="proof list to run instead, with its sby files beside it")
     options = parser.parse_args()
     build = os.path.join(os.path.abspath(options.build), "formal")
+    if options.proofs:
+        listing = os.path.abspath(options.proofs)
+        build = os.path.join(build, os.path.splitext(os.path.basename(listing))[0])
+    else:
+        listing = os.path.join(FORMAL, BLOCKS[options.block])
+        if options.block != "deparser":
+            build = os.path.join(build, options.block)
+    folder = os.path.dirname(listing)
+    issues = ISSUES.get(os.path.relpath(folder, FORMAL), "doc/known_issues.rst")
     os.makedirs(build, exist_ok=True)
 
-    proofs = read_list(os.path.join(FORMAL, "proofs.txt"))
+    if not os.path.isfile(listing):
+        print("formal: no proof list %s" % listing)
+        print("0 passed, 1 failed")
+        return 1
+    proofs = read_list(listing)
     if options.only:
         proofs = [proof for proof in proofs if options.only in proof[0]]
     if not proofs:
@@ -117,7 +144,7 @@ def main():
     passed = failed = expected = unexpected = 0
     xfails = {proof[0] for proof in proofs if proof[3]}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_proof, proof, build) for proof in proofs]
+        futures = [pool.submit(run_proof, proof, build, folder) for proof in proofs]
         for future in concurrent.futures.as_completed(futures):
             name, engine, kind, depth, result, seconds, log = future.result()
             word = result
@@ -139,8 +166,7 @@ def main():
             if word not in ("PASS", "XFAIL"):
                 print("       log: %s" % os.path.relpath(log, ROOT), flush=True)
 
-    print("formal: %d known failures (doc/known_issues.rst), %d unexpected passes"
-          % (expected, unexpected))
+    print("formal: %d known failures (%s), %d unexpected passes" % (expected, issues, unexpected))
     failed += unexpected
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1

@@ -1,0 +1,28 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 10
+timeout 300
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D GDP_FORMAL --top gdp_prs_out_formal gdp_pkg.sv gdp_prs_pkg.sv gdp_clock_gate.sv gdp_prs_out.sv gdp_prs_out_track.sv gdp_prs_out_formal.sv
+prep -top gdp_prs_out_formal
+flatten
+formalff -declockgate
+
+[files]
+../../rtl/gdp_pkg.sv
+../../rtl/gdp_prs_pkg.sv
+../../rtl/gdp_clock_gate.sv
+../../rtl/gdp_prs_out.sv
+../../dv/parser/sva/gdp_prs_out_track.sv
+gdp_prs_out_formal.sv
