@@ -223,16 +223,19 @@ pnr-sta:
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE) \
 	  --corners sta_$(PNR_STAGE).rpt --stage $(PNR_STAGE)
 
-# Simulate a synthesized netlist at gate level
-GLS_NETLIST ?= $(BUILD)/synth-deparser/results/asap7/gdp/base/1_2_yosys.v
-GLS_BUILD ?= build-gls
+# Simulate a synthesized netlist at gate level, the deparser's unless BLOCK=parser
+GLS_BLOCK := $(if $(filter parser,$(BLOCK)),parser,deparser)
+GLS_NETLIST_deparser := $(BUILD)/synth-deparser/results/asap7/gdp/base/1_2_yosys.v
+GLS_NETLIST_parser := $(BUILD)/synth-parser/results/asap7/gdp_parser/base/1_2_yosys.v
+GLS_NETLIST ?= $(GLS_NETLIST_$(GLS_BLOCK))
+GLS_BUILD ?= $(if $(filter parser,$(GLS_BLOCK)),build-gls-parser,build-gls)
 GLS_EXTRA ?=
 GLS_CHECKS ?= reset traffic top
 GLS_JOBS ?= 3
 GLS_CXX ?=
 
 gls:
-	$(PYTHON) dv/gls/run_gls.py --netlist $(GLS_NETLIST) --build $(GLS_BUILD) \
+	$(PYTHON) dv/gls/run_gls.py --block $(GLS_BLOCK) --netlist $(GLS_NETLIST) --build $(GLS_BUILD) \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --jobs $(GLS_JOBS) \
 	  --checks $(GLS_CHECKS) $(if $(GLS_EXTRA),--extra $(GLS_EXTRA)) \
 	  $(if $(GLS_CXX),--cxx $(GLS_CXX))

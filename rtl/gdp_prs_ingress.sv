@@ -329,8 +329,9 @@ module gdp_prs_ingress
   assign o_m_tvalid = m_valid_r & i_rst_n;
   assign o_m_tdata  = m_beat_r.data;
   assign o_m_tkeep  = m_beat_r.keep;
-  assign o_m_tlast  = m_beat_r.last;
-  assign o_m_tuser  = m_beat_r.user;
+  // Hold tlast and tuser low without a beat, because the beat register has no reset
+  assign o_m_tlast  = m_beat_r.last & m_valid_r;
+  assign o_m_tuser  = m_beat_r.user & m_valid_r;
 
   // Capture the window into the fill buffer, clearing the later slots with the first beat
   for (genvar buffer = 0; buffer < NUM_BUFFERS; buffer++) begin : g_buffer

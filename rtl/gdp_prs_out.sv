@@ -162,8 +162,9 @@ module gdp_prs_out
   assign o_phv_offset  = head_info.offset;
   assign o_phv_l4_csum = head_csum.l4_csum;
   assign o_phv_l4_sum  = head_csum.l4_sum;
-  assign o_phv_error   = head_error;
-  assign o_phv_cause   = head_cause;
+  // Hold the error and cause low without a PHV, because the entries have no reset
+  assign o_phv_error   = head_error & valid_r;
+  assign o_phv_cause   = head_cause & {CAUSE_BITS{valid_r}};
 
   // Raise the events at the handshake
   always_comb begin

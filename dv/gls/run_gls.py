@@ -38,6 +38,26 @@ TB_FILES = [
     "dv/top/gdp_tb_pkg.sv",
     "dv/top/tb_top.sv",
 ]
+PRS_ICARUS_CHECKS = [
+    ("reset", "reset from X", "prs_gls_reset", "dv/gls/prs_gls_reset.sv", "gls reset:"),
+    ("traffic", "traffic from X", "prs_gls_traffic", "dv/gls/prs_gls_traffic.sv", "gls traffic:"),
+]
+PRS_TB_FILES = [
+    "+incdir+dv/parser/top",
+    "rtl/gdp_pkg.sv",
+    "rtl/gdp_prs_pkg.sv",
+    "dv/parser/top/prs_model_pkg.sv",
+    "dv/parser/top/prs_tb_pkg.sv",
+    "dv/parser/top/tb_parser.sv",
+]
+
+# Blocks: netlist top, Icarus checks, top-level testbench and its files
+BLOCKS = {
+    "deparser": {"top": "gdp_top", "checks": ICARUS_CHECKS, "bench": "tb_top",
+                 "files": TB_FILES, "scapy": None},
+    "parser": {"top": "gdp_parser_top", "checks": PRS_ICARUS_CHECKS, "bench": "tb_parser",
+               "files": PRS_TB_FILES, "scapy": "dv/parser/scripts/prs_scapy.py"},
+}
 
 
 def say(text):
@@ -133,15 +153,15 @@ def prepare_cells(cell_dir, build, folder="cells", for_verilator=False):
     return files + [empty]
 
 
-def check_netlist(netlist):
+def check_netlist(netlist, top="gdp_top"):
     """Return the module names the netlist defines, or None."""
     if not os.path.exists(netlist):
         say("netlist %s not found" % netlist)
         return None
     with open(netlist) as handle:
         names = set(re.findall(r"^\s*module\s+(\w+)", handle.read(), re.M))
-    if "gdp_top" not in names:
-        say("netlist %s has no gdp_top" % netlist)
+    if top not in names:
+        say("netlist %s has no %s" % (netlist, top))
         return None
     return names
 
@@ -181,13 +201,38 @@ def find_clang():
     return max(versions)[1] if versions else None
 
 
-def top_test(build, models, netlist, tests, jobs, cxx, opt, timeout):
-    """Build tb_top on the netlist in Verilator and run the given tests."""
+def bench_file(name):
+    """Return a testbench file or +incdir+ option with its path made absolute."""
+    if name.startswith("+incdir+"):
+        return "+incdir+" + os.path.join(ROOT, name[len("+incdir+"):])
+    return os.path.join(ROOT, name)
+
+
+def test_args(block, build, name, timeout):
+    """Return the plusargs of one top-level test, or None when its cases cannot be made."""
+    if not block["scapy"] or name != "kat":
+        return []
+
+    # Generate the parser's known-answer cases
+    cases = os.path.join(build, "cases-kat")
+    os.makedirs(cases, exist_ok=True)
+    command = [sys.executable, os.path.join(ROOT, block["scapy"]), "gen", "--suite", "std",
+               "--out", cases]
+    status, _ = run(command, os.path.join(build, "cases-kat.log"), timeout)
+    if status != 0:
+        say("known-answer cases not made, log %s" % os.path.join(build, "cases-kat.log"))
+        return None
+    return ["+CASES=" + cases]
+
+
+def top_test(build, models, netlist, tests, jobs, cxx, opt, timeout, block=BLOCKS["deparser"]):
+    """Build the block's top-level testbench on the netlist in Verilator and run the tests."""
     obj = os.path.join(build, "top")
+    bench = block["bench"]
     command = ["verilator", "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "-Wno-SPECIFYIGN", "--x-initial", "unique", "--x-assign", "unique",
-               "--top-module", "tb_top", "-Mdir", obj, "-o", "Vtb_top"]
-    command += models + [netlist] + [os.path.join(ROOT, name) for name in TB_FILES]
+               "--top-module", bench, "-Mdir", obj, "-o", "V" + bench]
+    command += models + [netlist] + [bench_file(name) for name in block["files"]]
 
     # Verilate
     log = os.path.join(build, "top-verilate.log")
@@ -209,7 +254,7 @@ def top_test(build, models, netlist, tests, jobs, cxx, opt, timeout):
         flags += ["CFG_CXXFLAGS_STD=-std=gnu++20", "CFG_CXXFLAGS_COROUTINES=",
                   "CFG_CXXFLAGS_PCH_I=-include-pch", "CFG_GCH_IF_CLANG=.gch",
                   "USER_CPPFLAGS=-Wno-unknown-warning-option"]
-    command = ["make", "-j", str(jobs), "-C", obj, "-f", "Vtb_top.mk"] + flags
+    command = ["make", "-j", str(jobs), "-C", obj, "-f", "V%s.mk" % bench] + flags
     log = os.path.join(build, "top-compile.log")
     start = time.time()
     status, output = run(command, log, timeout)
@@ -222,8 +267,13 @@ def top_test(build, models, netlist, tests, jobs, cxx, opt, timeout):
     # Run each test
     ok = True
     for name in tests:
-        command = [os.path.join(obj, "Vtb_top"), "+verilator+rand+reset+2", "+verilator+seed+1",
-                   "+TEST=" + name, "+SEED=1"]
+        extra = test_args(block, build, name, timeout)
+        if extra is None:
+            print("  FAIL top/%s  no cases" % name, flush=True)
+            ok = False
+            continue
+        command = [os.path.join(obj, "V" + bench), "+verilator+rand+reset+2", "+verilator+seed+1",
+                   "+TEST=" + name, "+SEED=1"] + extra
         start = time.time()
         status, output = run(command, os.path.join(build, "top-%s.log" % name), timeout)
         passed, summary = run_tests.verdict(status, output, SUMMARY)
@@ -236,7 +286,8 @@ def top_test(build, models, netlist, tests, jobs, cxx, opt, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--netlist", required=True, help="synthesized gdp_top netlist")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="deparser")
+    parser.add_argument("--netlist", required=True, help="synthesized netlist of the block")
     parser.add_argument("--build", default="build-gls")
     parser.add_argument("--cells", required=True, help="the platform's verilog/stdcell folder")
     parser.add_argument("--extra", nargs="*", default=[], help="more cell models")
@@ -248,13 +299,16 @@ def main():
     parser.add_argument("--opt", default="-O0", help="its optimisation level")
     parser.add_argument("--timeout", type=int, default=7200)
     options = parser.parse_args()
+    block = BLOCKS[options.block]
     build = os.path.abspath(options.build)
     netlist = os.path.abspath(options.netlist)
     os.makedirs(build, exist_ok=True)
 
     # Collect the netlist and the cell models
+    if options.block != "deparser":
+        say("block %s, top %s" % (options.block, block["top"]))
     say("netlist %s" % netlist)
-    if check_netlist(netlist) is None:
+    if check_netlist(netlist, block["top"]) is None:
         print("gls: 0 passed, 1 failed")
         return 1
     own = [os.path.join(ROOT, path) for path in OWN_MODELS.values()]
@@ -262,7 +316,7 @@ def main():
 
     # Run the chosen checks
     results = []
-    icarus = [check for check in ICARUS_CHECKS if check[0] in options.checks]
+    icarus = [check for check in block["checks"] if check[0] in options.checks]
     icarus_cells = None
     missing = [tool for tool in ("iverilog", "vvp") if not shutil.which(tool)]
     if icarus and missing:
@@ -286,7 +340,7 @@ def main():
         else:
             cells = prepare_cells(options.cells, build, "cells-verilator", for_verilator=True)
         ok = cells is not None and top_test(build, own + cells + extra, netlist, options.tests,
-                                            options.jobs, cxx, options.opt, options.timeout)
+                                            options.jobs, cxx, options.opt, options.timeout, block)
         results.append(("top-level tests", ok))
 
     for label, ok in results:
