@@ -37,7 +37,9 @@ module gdp_prs_extract
 );
 
   localparam int unsigned NUM_LANES = MAX_LOOKUPS / 2;
-  localparam int unsigned ROT_LEVELS = $clog2(WIN_BYTES);
+  localparam int unsigned DIGIT_W = 2;
+  localparam int unsigned RADIX = 1 << DIGIT_W;
+  localparam int unsigned ROT_LEVELS = POS_W / DIGIT_W;
   localparam int unsigned NIBBLE_W = 4;
   localparam int unsigned NIBBLES = 1 << NIBBLE_W;
 
@@ -51,13 +53,15 @@ module gdp_prs_extract
   typedef logic [7:0] byte_t;
 
   // Bytes that rotator level L must produce, largest shift first
-  // Only PHV bytes 0 to 223 leave the last level, so each level with a small shift needs
-  // just its shift more bytes than the level after it.
+  // Only PHV bytes 0 to 223 leave the last level, so a level needs only as many bytes
+  // beyond 224 as the levels after it can still shift.
   function automatic int unsigned level_bytes(input int unsigned level);
     int unsigned needed;
-    needed = PHV_BYTES - 1 + (WIN_BYTES >> (level + 1));
+    needed = PHV_BYTES - 1 + (WIN_BYTES >> (DIGIT_W * (level + 1)));
     return (needed < WIN_BYTES) ? needed : WIN_BYTES;
   endfunction
+
+  localparam int unsigned LAST_BYTES = level_bytes(ROT_LEVELS - 2);
 
   // Registers
   logic      [    WIN_W-1:0]                win_r;
@@ -200,25 +204,34 @@ module gdp_prs_extract
 
   // Rotate and mask one header per lane
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    logic  [    POS_W-1:0] amount;
-    logic  [ PHV_ADDR_W:0] end_byte;
-    logic  [  NIBBLES-1:0] hi_above_base;
-    logic  [  NIBBLES-1:0] hi_at_base;
-    logic  [  NIBBLES-1:0] lo_from_base;
-    logic  [  NIBBLES-1:0] hi_below_end;
-    logic  [  NIBBLES-1:0] hi_at_end;
-    logic  [  NIBBLES-1:0] lo_below_end;
-    logic  [PHV_BYTES-1:0] from_base;
-    logic  [PHV_BYTES-1:0] below_end;
-    logic  [PHV_BYTES-1:0] covered;
-    logic  [PHV_BYTES-1:0] take_next;
-    logic  [PHV_BYTES-1:0] take_same;
-    byte_t [PHV_BYTES-1:0] result;
-    byte_t [  PHV_BYTES:0] last_in;
+    logic  [     POS_W-1:0]            amount;
+    logic  [  PHV_ADDR_W:0]            end_byte;
+    logic  [   NIBBLES-1:0]            hi_above_base;
+    logic  [   NIBBLES-1:0]            hi_at_base;
+    logic  [   NIBBLES-1:0]            lo_from_base;
+    logic  [   NIBBLES-1:0]            hi_below_end;
+    logic  [   NIBBLES-1:0]            hi_at_end;
+    logic  [   NIBBLES-1:0]            lo_below_end;
+    logic  [ PHV_BYTES-1:0]            from_base;
+    logic  [ PHV_BYTES-1:0]            below_end;
+    logic  [ PHV_BYTES-1:0]            covered;
+    logic  [ROT_LEVELS-1:0][RADIX-1:0] pick;
+    logic  [ PHV_BYTES-1:0][RADIX-1:0] take;
+    byte_t [ PHV_BYTES-1:0]            result;
+    byte_t [LAST_BYTES-1:0]            last_in;
 
     // Find the rotation and the end of the header in the PHV
     assign amount   = hdr[lane].start - hdr[lane].base;
     assign end_byte = {1'b0, hdr[lane].base} + {1'b0, hdr[lane].len};
+
+    // Decode each digit of the rotation one-hot
+    always_comb begin
+      for (int unsigned digit = 0; digit < ROT_LEVELS; digit++) begin
+        for (int unsigned value = 0; value < RADIX; value++) begin
+          pick[digit][value] = (amount[DIGIT_W*digit+:DIGIT_W] == DIGIT_W'(value));
+        end
+      end
+    end
 
     // Decode base and end as nibble thermometers
     always_comb begin
@@ -245,9 +258,9 @@ module gdp_prs_extract
 
     assign write[lane] = covered;
 
-    // Rotate the window by every shift but the last
+    // Rotate the window by every digit but the lowest
     for (genvar level = 0; level < ROT_LEVELS - 1; level++) begin : g_level
-      localparam int unsigned SHIFT = WIN_BYTES >> (level + 1);
+      localparam int unsigned STEP = WIN_BYTES >> (DIGIT_W * (level + 1));
       localparam int unsigned IN_BYTES = (level == 0) ? WIN_BYTES : level_bytes(level - 1);
       localparam int unsigned OUT_BYTES = level_bytes(level);
 
@@ -263,21 +276,26 @@ module gdp_prs_extract
       // Levels that keep all 256 bytes wrap around the window end
       always_comb begin
         for (int unsigned index = 0; index < OUT_BYTES; index++) begin
-          data[index] = amount[ROT_LEVELS-1-level] ?
-              source[(index+SHIFT)&(WIN_BYTES-1)] : source[index];
+          data[index] = '0;
+          for (int unsigned value = 0; value < RADIX; value++) begin
+            data[index] = data[index] | ({$bits(byte_t) {pick[ROT_LEVELS-1-level][value]}} &
+                                         source[(index+value*STEP)&(WIN_BYTES-1)]);
+          end
         end
       end
     end
 
     assign last_in = g_level[ROT_LEVELS-2].data;
 
-    // Apply the last level with the write mask
+    // Apply the lowest digit with the write mask
     always_comb begin
       for (int unsigned index = 0; index < PHV_BYTES; index++) begin
-        take_next[index] = wins[lane][index] & amount[0];
-        take_same[index] = wins[lane][index] & ~amount[0];
-        result[index] = ({8{take_next[index]}} & last_in[index+1])
-            | ({8{take_same[index]}} & last_in[index]);
+        result[index] = '0;
+        for (int unsigned value = 0; value < RADIX; value++) begin
+          take[index][value] = wins[lane][index] & pick[0][value];
+          result[index] = result[index] |
+              ({$bits(byte_t) {take[index][value]}} & last_in[index+value]);
+        end
       end
     end
 

@@ -287,6 +287,17 @@ module tb_extract;
 
     // Nothing to extract
     add_case("no_headers", random_window(), '0);
+
+    // Every rotation in every lane and step, one header per lane and a PHV field each
+    for (int sweep = 0; sweep < WIN_BYTES; sweep++) begin
+      for (int index = 0; index < MAX_LOOKUPS; index++) begin
+        int base = 22 * index;
+        int start = (base + sweep + 29 * index) % WIN_BYTES;
+        int len = (WIN_BYTES - 1 - start < 20) ? WIN_BYTES - 1 - start : 20;
+        hdrs[index] = make_hdr(1, start, len, base);
+      end
+      add_case("rotate_sweep", counting, hdrs);
+    end
   endfunction
 
   // Find the packet that sits at an offset from its turn
