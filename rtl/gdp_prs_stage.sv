@@ -35,9 +35,11 @@ module gdp_prs_stage
     output logic o_old_gen
 );
 
-  localparam int unsigned ADDR_W = POS_W + 1;
-  localparam int unsigned SLACK_W = HDR_LEN_FULL_W + 1;
-  localparam int unsigned NUM_LEN_CASES = 16;
+  localparam int unsigned REGION_BYTES = 2 << KEY_OFF_W;
+  localparam int unsigned REGION_IDX_W = KEY_OFF_W + 1;
+  localparam int unsigned RADIX_W = 2;
+  localparam int unsigned RADIX = 1 << RADIX_W;
+  localparam int unsigned NUM_REGIONS = 1 << (POS_W - KEY_OFF_W);
   localparam logic [PHASE_W-1:0] PH_X_RESOLVE_A = 2'd1;
   localparam logic [PHASE_W-1:0] PH_Y_RESOLVE_A = 2'd2;
 
@@ -63,12 +65,9 @@ module gdp_prs_stage
   logic                                      state_y_clk;
   parse_t                                    state_x_r;
   parse_t                                    state_y_r;
-  parse_t                                    state_x_nxt;
-  parse_t                                    state_y_nxt;
+  parse_t                                    state_nxt;
   logic                                      valid_x_r;
   logic                                      valid_y_r;
-  logic                                      valid_x_nxt;
-  logic                                      valid_y_nxt;
   parse_t                                    state_x;
   parse_t                                    state_y;
 
@@ -78,6 +77,7 @@ module gdp_prs_stage
   logic   [        POS_W-1:0]                probe_pos;
   logic   [NUM_KEY_BYTES-1:0][KEY_OFF_W-1:0] probe_off;
   logic   [        WIN_W-1:0]                probe_win;
+  logic   [ REGION_BYTES-1:0][          7:0] region;
   logic   [NUM_KEY_BYTES-1:0][          7:0] key_bytes;
   logic   [NUM_KEY_BYTES-1:0][          7:0] key_bytes_r;
 
@@ -86,13 +86,12 @@ module gdp_prs_stage
   parse_t                                    result;
   logic                                      active;
   logic                                      taken;
-  len_t   [NUM_LEN_CASES-1:0]                var_len;
-  len_t   [NUM_LEN_CASES-1:0]                reach;
-  logic   [NUM_LEN_CASES-1:0][  SLACK_W-1:0] slack;
-  logic   [              7:0]                sel_var_len;
-  len_t                                      sel_reach;
-  logic   [      SLACK_W-1:0]                sel_slack;
-  logic   [          POS_W:0]                end_low;
+  logic   [NUM_KEY_BYTES-1:0]                len_byte_pick;
+  logic   [              7:0]                len_byte;
+  len_t                                      var_len;
+  len_t                                      end_sum;
+  len_t                                      end_carry;
+  len_t                                      hdr_end;
   logic   [              7:0]                hdr_len;
   logic                                      over_window;
   logic                                      over_packet;
@@ -101,17 +100,34 @@ module gdp_prs_stage
   logic                                      fail_match;
   logic                                      fail_depth;
 
-  // Pick a byte of the window
-  // The tree selects on the low index bit first, because the low sum bits of position plus offset
-  // settle first and the carry ripples up beside the mux levels.
-  function automatic logic [7:0] select_byte(input logic [WIN_W-1:0] window,
-                                             input logic [POS_W-1:0] index);
-    logic [WIN_BYTES-1:0][7:0] level;
-    level = window;
-    for (int unsigned bit_index = 0; bit_index < POS_W; bit_index++) begin
-      for (int unsigned node = 0; node < (WIN_BYTES >> (bit_index + 1)); node++) begin
-        level[node] = index[bit_index] ? level[2*node+1] : level[2*node];
+  // OR together the bytes whose select bit is set
+  function automatic logic [7:0] pick_byte(input logic [RADIX-1:0][7:0] bytes,
+                                           input logic [RADIX-1:0] onehot);
+    logic [7:0] picked;
+    picked = '0;
+    for (int unsigned choice = 0; choice < RADIX; choice++) begin
+      picked = picked | (bytes[choice] & {8{onehot[choice]}});
+    end
+    return picked;
+  endfunction
+
+  // Pick a byte of the region
+  // Each level decodes two index bits and picks one of four bytes with AND-OR gates, which maps to
+  // far smaller cells than a tree of two-input muxes. The low index bits go first, because the low
+  // sum bits of position plus offset settle first.
+  function automatic logic [7:0] select_byte(input logic [REGION_BYTES-1:0][7:0] bytes,
+                                             input logic [REGION_IDX_W-1:0] index);
+    logic [REGION_BYTES-1:0][7:0] level;
+    logic [       RADIX-1:0]      onehot;
+    level = bytes;
+    for (int unsigned step = 0; step < REGION_IDX_W / RADIX_W; step++) begin
+      onehot = RADIX'(1) << index[RADIX_W*step+:RADIX_W];
+      for (int unsigned node = 0; node < (REGION_BYTES >> (RADIX_W * (step + 1))); node++) begin
+        level[node] = pick_byte(level[RADIX*node+:RADIX], onehot);
       end
+    end
+    if (REGION_IDX_W % RADIX_W != 0) begin
+      level[0] = index[REGION_IDX_W-1] ? level[1] : level[0];
     end
     return level[0];
   endfunction
@@ -163,11 +179,29 @@ module gdp_prs_stage
   assign probe_off   = compare_y ? state_y_r.off : state_x_r.off;
   assign probe_win   = compare_y ? win_y_r : win_x_r;
 
+  // Cut the region of 128 bytes that every key byte can reach
+  // The upper position bits pick the region once for all four key bytes. Window bytes past 255
+  // read as zero, which gives the zero key byte at 256 and up.
   always_comb begin
-    logic [ADDR_W-1:0] addr;
+    logic [NUM_REGIONS-1:0] onehot;
+    onehot = NUM_REGIONS'(1) << probe_pos[POS_W-1:KEY_OFF_W];
+    for (int unsigned byte_index = 0; byte_index < REGION_BYTES; byte_index++) begin
+      region[byte_index] = '0;
+      for (int unsigned choice = 0; choice < NUM_REGIONS; choice++) begin
+        if (byte_index + (choice << KEY_OFF_W) < WIN_BYTES) begin
+          region[byte_index] = region[byte_index]
+              | (probe_win[8*(byte_index+(choice<<KEY_OFF_W))+:8] & {8{onehot[choice]}});
+        end
+      end
+    end
+  end
+
+  // Pick the key bytes from the region
+  always_comb begin
+    logic [REGION_IDX_W-1:0] index;
     for (int unsigned k = 0; k < NUM_KEY_BYTES; k++) begin
-      addr = ADDR_W'(probe_pos) + ADDR_W'(probe_off[k]);
-      key_bytes[k] = addr[POS_W] ? 8'd0 : select_byte(probe_win, addr[POS_W-1:0]);
+      index = REGION_IDX_W'(probe_pos[KEY_OFF_W-1:0]) + REGION_IDX_W'(probe_off[k]);
+      key_bytes[k] = select_byte(region, index);
     end
   end
 
@@ -184,36 +218,44 @@ module gdp_prs_stage
 
   // Pick the packet in its resolve cycle
   assign current = resolve_x ? state_x : state_y;
-  assign active  = current.valid & ~current.done;
+  assign active = current.valid & ~current.done;
 
-  // Reach and slack for every length mode and key byte
-  // These come from registers only, so they settle while the TCAM picks its action.
+  // Form the variable length of the action
+  assign len_byte_pick = NUM_KEY_BYTES'(1) << i_action.len_sel;
+
   always_comb begin
-    for (int unsigned len_mode = 0; len_mode < 4; len_mode++) begin
-      for (int unsigned len_sel = 0; len_sel < NUM_KEY_BYTES; len_sel++) begin
-        case (len_mode_e'(len_mode))
-          LEN_LO_NIBBLE: var_len[4*len_mode+len_sel] = len_t'({key_bytes_r[len_sel][3:0], 2'b00});
-          LEN_HI_NIBBLE: var_len[4*len_mode+len_sel] = len_t'({key_bytes_r[len_sel][7:4], 2'b00});
-          LEN_BYTE_X8:   var_len[4*len_mode+len_sel] = len_t'({key_bytes_r[len_sel], 3'b000});
-          default:       var_len[4*len_mode+len_sel] = '0;
-        endcase
-        reach[4*len_mode+len_sel] = len_t'(current.pos) + var_len[4*len_mode+len_sel];
-        slack[4*len_mode+len_sel] = SLACK_W'(current.pkt_len) - SLACK_W'(reach[4*len_mode+len_sel]);
-      end
+    len_byte = '0;
+    for (int unsigned len_sel = 0; len_sel < NUM_KEY_BYTES; len_sel++) begin
+      len_byte = len_byte | (key_bytes_r[len_sel] & {8{len_byte_pick[len_sel]}});
     end
+    case (i_action.len_mode)
+      LEN_LO_NIBBLE: var_len = len_t'({len_byte[3:0], 2'b00});
+      LEN_HI_NIBBLE: var_len = len_t'({len_byte[7:4], 2'b00});
+      LEN_BYTE_X8:   var_len = len_t'({len_byte, 3'b000});
+      default:       var_len = '0;
+    endcase
   end
 
-  // Select the length case of the action
-  assign sel_var_len = var_len[{i_action.len_mode, i_action.len_sel}][7:0];
-  assign sel_reach = reach[{i_action.len_mode, i_action.len_sel}];
-  assign sel_slack = slack[{i_action.len_mode, i_action.len_sel}];
+  // Add position, variable length and constant with one carry-save step
+  always_comb begin
+    len_t pos_full;
+    len_t const_full;
+    pos_full = len_t'(current.pos);
+    const_full = len_t'(i_action.len_const);
+    end_sum = pos_full ^ var_len ^ const_full;
+    end_carry = {
+      (pos_full[HDR_LEN_FULL_W-2:0] & var_len[HDR_LEN_FULL_W-2:0])
+        | (pos_full[HDR_LEN_FULL_W-2:0] & const_full[HDR_LEN_FULL_W-2:0])
+        | (var_len[HDR_LEN_FULL_W-2:0] & const_full[HDR_LEN_FULL_W-2:0]),
+      1'b0
+    };
+  end
 
   // Check the header end against the window and the packet
-  assign end_low = (POS_W + 1)'(sel_reach[POS_W-1:0]) + (POS_W + 1)'(i_action.len_const);
-  assign hdr_len = sel_var_len + i_action.len_const;
-  assign over_window = (sel_reach[HDR_LEN_FULL_W-1:POS_W] != '0) | end_low[POS_W];
-  assign over_packet = ~current.longer & (sel_slack[SLACK_W-1]
-      | (sel_slack[SLACK_W-2:8] == '0 & i_action.len_const > sel_slack[7:0]));
+  assign hdr_end = end_sum + end_carry;
+  assign hdr_len = var_len[7:0] + i_action.len_const;
+  assign over_window = hdr_end[HDR_LEN_FULL_W-1:POS_W] != '0;
+  assign over_packet = ~current.longer & (hdr_end > len_t'(current.pkt_len));
 
   // Classify the lookup
   assign fail_match = active & ~i_hit;
@@ -229,7 +271,7 @@ module gdp_prs_stage
     if (taken) begin
       result.state = i_action.next_state;
       result.off   = i_action.next_off;
-      result.pos   = end_low[POS_W-1:0];
+      result.pos   = hdr_end[POS_W-1:0];
       result.count = current.count + LOOKUP_CNT_W'(1);
 
       // Add the header to the list
@@ -280,13 +322,9 @@ module gdp_prs_stage
     o_out.valid = result.valid & out_phase;
   end
 
-  // Update state X in phase 1 and load it in phase 3
-  assign state_x_nxt = (i_phase == PH_X_STATE) ? i_in : result;
-  assign valid_x_nxt = state_x_nxt.valid;
-
-  // Update state Y in phase 2 and load it in phase 0
-  assign state_y_nxt = (i_phase == PH_Y_HANDOFF) ? i_in : result;
-  assign valid_y_nxt = state_y_nxt.valid;
+  // Load a state from the stage before in its hand-off phase, otherwise update it in place
+  // States X and Y are written in alternate cycles, so they share one next value.
+  assign state_nxt = out_phase ? i_in : result;
 
   gdp_clock_gate u_state_x_gate (
       .i_clk        (i_clk),
@@ -303,11 +341,11 @@ module gdp_prs_stage
   );
 
   always_ff @(posedge state_x_clk) begin
-    state_x_r <= state_x_nxt;
+    state_x_r <= state_nxt;
   end
 
   always_ff @(posedge state_y_clk) begin
-    state_y_r <= state_y_nxt;
+    state_y_r <= state_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -316,10 +354,10 @@ module gdp_prs_stage
       valid_y_r <= 1'b0;
     end else begin
       if (write_x) begin
-        valid_x_r <= valid_x_nxt;
+        valid_x_r <= state_nxt.valid;
       end
       if (write_y) begin
-        valid_y_r <= valid_y_nxt;
+        valid_y_r <= state_nxt.valid;
       end
     end
   end
