@@ -27,6 +27,8 @@ module gdp_prs_tcam
   // Entry storage
   logic    [NUM_ENTRIES-1:0][      KEY_W-1:0] value;
   logic    [NUM_ENTRIES-1:0][      KEY_W-1:0] mask;
+  logic    [NUM_ENTRIES-1:0][      KEY_W-1:0] care_one;
+  logic    [NUM_ENTRIES-1:0][      KEY_W-1:0] care_zero;
   action_t [NUM_ENTRIES-1:0]                  action;
   logic    [NUM_ENTRIES-1:0]                  valid_r;
   logic    [NUM_ENTRIES-1:0]                  valid_nxt;
@@ -47,6 +49,9 @@ module gdp_prs_tcam
   logic    [ NUM_STAGES-1:0][NUM_ENTRIES-1:0] match_r;
   logic    [ NUM_STAGES-1:0][NUM_ENTRIES-1:0] match_nxt;
   logic    [ NUM_STAGES-1:0][NUM_ENTRIES-1:0] first;
+
+  // Readback
+  logic    [NUM_ENTRIES-1:0]                  read_select;
 
   // Select the writes. Reset keeps the contents, so no write lands in a reset cycle.
   assign pending_write = pending_r & i_advance & i_rst_n;
@@ -125,11 +130,16 @@ module gdp_prs_tcam
 
   assign o_commit_busy = pending_r;
 
+  // Split each ternary bit into the key value that mismatches it
+  assign care_one = value & mask;
+  assign care_zero = ~value & mask;
+
   // Compare every key with every entry
   always_comb begin
     for (int unsigned port = 0; port < NUM_STAGES; port++) begin
       for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-        match[port][entry] = valid_r[entry] & ~|((i_key[port] ^ value[entry]) & mask[entry]);
+        match[port][entry] = valid_r[entry] &
+            ~|((i_key[port] & care_zero[entry]) | (~i_key[port] & care_one[entry]));
       end
     end
   end
@@ -146,18 +156,24 @@ module gdp_prs_tcam
 
   // Resolve the lowest match of each port
   for (genvar port = 0; port < NUM_STAGES; port++) begin : g_port
-    logic [PREFIX_LEVELS:0][NUM_ENTRIES-1:0] below;
+    logic [PREFIX_LEVELS:0][NUM_ENTRIES-1:0] upto;
 
-    // Build a log-depth prefix OR of the matches under each entry
-    assign below[0] = {match_r[port][NUM_ENTRIES-2:0], 1'b0};
+    // Build a sparse prefix OR of the matches up to each entry
+    assign upto[0] = match_r[port];
 
     for (genvar level = 0; level < PREFIX_LEVELS; level++) begin : g_level
       localparam int unsigned SPAN = 2 ** level;
 
-      assign below[level+1] = below[level] | {below[level][NUM_ENTRIES-1-SPAN:0], SPAN'(0)};
+      for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_entry
+        if ((entry / SPAN) % 2 == 1) begin : g_join
+          assign upto[level+1][entry] = upto[level][entry] | upto[level][(entry/SPAN)*SPAN-1];
+        end else begin : g_pass
+          assign upto[level+1][entry] = upto[level][entry];
+        end
+      end
     end
 
-    assign first[port] = match_r[port] & ~below[PREFIX_LEVELS];
+    assign first[port] = match_r[port] & ~{upto[PREFIX_LEVELS][NUM_ENTRIES-2:0], 1'b0};
 
     // Mux the action with the one-hot select
     always_comb begin
@@ -167,15 +183,24 @@ module gdp_prs_tcam
       end
     end
 
-    assign o_hit[port] = |match_r[port];
+    assign o_hit[port] = upto[PREFIX_LEVELS][NUM_ENTRIES-1];
   end
 
   // Read the entry for READBACK
   always_comb begin
-    o_read_entry.value  = value[i_read_idx];
-    o_read_entry.mask   = mask[i_read_idx];
-    o_read_entry.valid  = valid_r[i_read_idx];
-    o_read_entry.action = action[i_read_idx];
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      read_select[entry] = i_read_idx == ENTRY_IDX_W'(entry);
+    end
+  end
+
+  always_comb begin
+    o_read_entry = '0;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      o_read_entry.value  = o_read_entry.value | (value[entry] & {KEY_W{read_select[entry]}});
+      o_read_entry.mask   = o_read_entry.mask | (mask[entry] & {KEY_W{read_select[entry]}});
+      o_read_entry.valid  = o_read_entry.valid | (valid_r[entry] & read_select[entry]);
+      o_read_entry.action = o_read_entry.action | (action[entry] & {ACTION_W{read_select[entry]}});
+    end
   end
 
   // Assertions
