@@ -599,6 +599,52 @@ def first_difference(seen, expected):
     return min(len(seen), len(expected))
 
 
+def number_records(rows, seen, packets):
+    """Map the packets that produced bytes to their output.pcap records, and count mismatches."""
+    frame_of = {}
+    for row in rows:
+        if len(row) == 3 and row[1] > 0:
+            frame_of[row[0]] = len(frame_of)
+    failed = 0
+    if len(rows) != packets:
+        print(f"FAIL output.txt has {len(rows)} lines for {packets} packets")
+        failed += 1
+    if len(seen) != len(frame_of):
+        print(f"FAIL output.pcap has {len(seen)} records, output.txt lists {len(frame_of)}")
+        failed += 1
+    return frame_of, failed
+
+
+def output_problems(rows, seen, frame_of, index, frame, length, tuser):
+    """Compare packet index with its output.txt line and output.pcap record.
+
+    Return the problems found and the record number, which is None when there is no record.
+    """
+    problems = []
+    row = rows[index] if index < len(rows) else None
+    if row is None or len(row) != 3 or row[0] != index:
+        problems.append(f"output.txt line {row}")
+    else:
+        if row[1] != length:
+            problems.append(f"length {row[1]}, expected {length}")
+        if row[2] != tuser:
+            problems.append(f"tuser {row[2]}, expected {tuser}")
+    record = frame_of.get(index)
+    if record is None or record >= len(seen):
+        problems.append("no output record")
+        return problems, None
+    output = seen[record]
+    if output != frame:
+        position = first_difference(output, frame)
+        seen_byte = f"{output[position]:02x}" if position < len(output) else "end"
+        expected_byte = f"{frame[position]:02x}" if position < len(frame) else "end"
+        problems.append(
+            f"byte {position} is {seen_byte}, expected {expected_byte} "
+            f"({len(output)} bytes seen, {len(frame)} expected)"
+        )
+    return problems, record
+
+
 def command_check(arguments):
     directory = arguments.dir
     print(f"check: {directory}")
@@ -613,43 +659,15 @@ def command_check(arguments):
     seen = read_pcap(os.path.join(directory, "output.pcap"))
     rows = read_output_txt(os.path.join(directory, "output.txt"))
     status = tshark_status(os.path.join(directory, "output.pcap"))
-    passed = failed = 0
+    passed = 0
 
     # Frame numbers count only packets that produced bytes
-    frame_of = {}
-    for row in rows:
-        if len(row) == 3 and row[1] > 0:
-            frame_of[row[0]] = len(frame_of)
-    if len(rows) != len(actions):
-        print(f"FAIL output.txt has {len(rows)} lines for {len(actions)} packets")
-        failed += 1
-    if len(seen) != len(frame_of):
-        print(f"FAIL output.pcap has {len(seen)} records, output.txt lists {len(frame_of)}")
-        failed += 1
+    frame_of, failed = number_records(rows, seen, len(actions))
 
     for index, (frame, error) in enumerate(outputs):
-        problems = []
-        row = rows[index] if index < len(rows) else None
-        if row is None or len(row) != 3 or row[0] != index:
-            problems.append(f"output.txt line {row}")
-        else:
-            if row[1] != len(frame):
-                problems.append(f"length {row[1]}, expected {len(frame)}")
-            if row[2] != int(error):
-                problems.append(f"tuser {row[2]}, expected {int(error)}")
-        record = frame_of.get(index)
-        if record is None or record >= len(seen):
-            problems.append("no output record")
-        else:
-            output = seen[record]
-            if output != frame:
-                position = first_difference(output, frame)
-                seen_byte = f"{output[position]:02x}" if position < len(output) else "end"
-                expected_byte = f"{frame[position]:02x}" if position < len(frame) else "end"
-                problems.append(
-                    f"byte {position} is {seen_byte}, expected {expected_byte} "
-                    f"({len(output)} bytes seen, {len(frame)} expected)"
-                )
+        problems, record = output_problems(rows, seen, frame_of, index, frame, len(frame),
+                                           int(error))
+        if record is not None:
             problem = tshark_problem(status, record + 1, error)
             if problem:
                 problems.append(problem)
@@ -663,11 +681,17 @@ def command_check(arguments):
     return passed, failed
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Gerlach-DPRS scapy packet flow")
+def run_commands(description, gen_help, suite_help, command_gen, command_check,
+                 failures=(Failure,), crashes=()):
+    """Run the gen or check command of the command line and print its summary line.
+
+    A failure prints its message, a crash its type as well, and either counts as one failed check.
+    Return the exit status.
+    """
+    parser = argparse.ArgumentParser(description=description)
     commands = parser.add_subparsers(dest="command", required=True)
-    gen = commands.add_parser("gen", help="write input.pcap, actions.txt and expected.pcap")
-    gen.add_argument("--suite", required=True, help="case list name in dv/tests/cases")
+    gen = commands.add_parser("gen", help=gen_help)
+    gen.add_argument("--suite", required=True, help=suite_help)
     gen.add_argument("--out", required=True, help="case directory")
     check = commands.add_parser("check", help="compare output.pcap and output.txt with expected")
     check.add_argument("--dir", required=True, help="case directory")
@@ -678,11 +702,20 @@ def main():
             passed, failed = command_gen(arguments)
         else:
             passed, failed = command_check(arguments)
-    except Failure as failure:
+    except failures as failure:
         print(f"FAIL {failure}")
+        passed, failed = 0, 1
+    except crashes as error:
+        print(f"FAIL {type(error).__name__}: {error}")
         passed, failed = 0, 1
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def main():
+    return run_commands("Gerlach-DPRS scapy packet flow",
+                        "write input.pcap, actions.txt and expected.pcap",
+                        "case list name in dv/tests/cases", command_gen, command_check)
 
 
 if __name__ == "__main__":

@@ -1207,16 +1207,41 @@ package gdp_tb_pkg;
     endtask
   endclass
 
-  // Packet buffer feeding the payload stream
-  class gdp_pkt_buffer;
-    virtual gdp_if vif;
-    tb_item        queue[$];
-    int unsigned   stall_percent;
-    int unsigned   beat;
-    bit            offering;
+  // AXI4-Stream source of packets over any interface with the s_t* signals
+  virtual class gdp_stream_source #(
+      type VIF  = virtual gdp_if,
+      type ITEM = tb_item
+  );
+    VIF          vif;
+    ITEM         queue         [$];
+    int unsigned stall_percent;
+    int unsigned beat;
+    bit          offering;
 
-    function new(virtual gdp_if vif);
+    function new(VIF vif);
       this.vif = vif;
+    endfunction
+
+    // Beats of the head packet, and beat k of it
+    pure virtual function int unsigned head_beats();
+    pure virtual function void head_beat(int unsigned k, output bit [511:0] data,
+                                         output bit [63:0] keep, output bit last, output bit user);
+
+    // Drop the head packet once its last beat has moved
+    virtual function void retire();
+      void'(queue.pop_front());
+    endfunction
+
+    virtual function void flush();
+    endfunction
+
+    // Count a beat held back by the block
+    virtual function void held();
+    endfunction
+
+    // Let a packet start now
+    virtual function bit may_offer();
+      return 1'b1;
     endfunction
 
     function bit busy();
@@ -1234,17 +1259,18 @@ package gdp_tb_pkg;
       forever begin
         @(negedge vif.clk);
         if (vif.rst_n !== 1'b1) begin
-          queue.delete();
+          flush();
           beat = 0;
           offering = 1'b0;
         end else if (vif.s_tvalid && vif.s_tready === 1'b1) begin
           beat++;
           offering = 1'b0;
-          if (beat == queue[0].beat_data.size()) begin
-            tb_item done = queue.pop_front();
-            done.release_beats();
+          if (beat == head_beats()) begin
+            retire();
             beat = 0;
           end
+        end else if (vif.s_tvalid) begin
+          held();
         end
 
         @(posedge vif.clk);
@@ -1254,16 +1280,51 @@ package gdp_tb_pkg;
           drive_idle();
         end else if (!offering && stall_percent != 0 && chance(stall_percent)) begin
           drive_idle();
+        end else if (!may_offer()) begin
+          drive_idle();
         end else begin
-          vif.s_tdata = queue[0].beat_data[beat];
-          vif.s_tkeep = queue[0].beat_keep[beat];
-          vif.s_tlast = beat == queue[0].beat_data.size() - 1;
-          vif.s_tuser = queue[0].beat_user[beat];
+          bit [511:0] data;
+          bit [ 63:0] keep;
+          bit         last;
+          bit         user;
+          head_beat(beat, data, keep, last, user);
+          vif.s_tdata = data;
+          vif.s_tkeep = keep;
+          vif.s_tlast = last;
+          vif.s_tuser = user;
           vif.s_tvalid = 1'b1;
           offering = 1'b1;
         end
       end
     endtask
+  endclass
+
+  // Packet buffer feeding the payload stream
+  class gdp_pkt_buffer extends gdp_stream_source #(virtual gdp_if, tb_item);
+    function new(virtual gdp_if vif);
+      super.new(vif);
+    endfunction
+
+    virtual function int unsigned head_beats();
+      return queue[0].beat_data.size();
+    endfunction
+
+    virtual function void head_beat(int unsigned k, output bit [511:0] data, output bit [63:0] keep,
+                                    output bit last, output bit user);
+      data = queue[0].beat_data[k];
+      keep = queue[0].beat_keep[k];
+      last = k == queue[0].beat_data.size() - 1;
+      user = queue[0].beat_user[k];
+    endfunction
+
+    virtual function void retire();
+      tb_item done = queue.pop_front();
+      done.release_beats();
+    endfunction
+
+    virtual function void flush();
+      queue.delete();
+    endfunction
   endclass
 
   // Output sink with backpressure and AXI4-Stream checks

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Gerlach-DPRS joined parser and deparser packet flow
 
-import argparse
 import os
 import random
 import sys
@@ -580,45 +579,18 @@ def command_check(arguments):
     rows = gdp_scapy.read_output_txt(os.path.join(directory, "output.txt"))
     status = gdp_scapy.tshark_status(os.path.join(directory, "output.pcap"))
     expected_status = gdp_scapy.tshark_status(os.path.join(directory, "expected.pcap"))
-    passed = failed = 0
+    passed = 0
     validated = {"ip": 0, "udp": 0}
 
     # Frame numbers count only packets that produced bytes
-    frame_of = {}
-    for row in rows:
-        if len(row) == 3 and row[1] > 0:
-            frame_of[row[0]] = len(frame_of)
-    if len(rows) != len(outcome):
-        print(f"FAIL output.txt has {len(rows)} lines for {len(outcome)} packets")
-        failed += 1
-    if len(seen) != len(frame_of):
-        print(f"FAIL output.pcap has {len(seen)} records, output.txt lists {len(frame_of)}")
-        failed += 1
+    frame_of, failed = gdp_scapy.number_records(rows, seen, len(outcome))
 
     for index, (_, length, tuser, tshark_needed, name) in enumerate(outcome):
-        problems = []
-        frame = expected[index]
-        row = rows[index] if index < len(rows) else None
-        if row is None or len(row) != 3 or row[0] != index:
-            problems.append(f"output.txt line {row}")
-        else:
-            if row[1] != length:
-                problems.append(f"length {row[1]}, expected {length}")
-            if row[2] != tuser:
-                problems.append(f"tuser {row[2]}, expected {tuser}")
-        record = frame_of.get(index)
-        if record is None or record >= len(seen):
-            problems.append("no output record")
-        else:
-            output = seen[record]
-            if output != frame:
-                position = gdp_scapy.first_difference(output, frame)
-                seen_byte = f"{output[position]:02x}" if position < len(output) else "end"
-                expected_byte = f"{frame[position]:02x}" if position < len(frame) else "end"
-                problems.append(f"byte {position} is {seen_byte}, expected {expected_byte} "
-                                f"({len(output)} bytes seen, {len(frame)} expected)")
+        problems, record = gdp_scapy.output_problems(rows, seen, frame_of, index, expected[index],
+                                                     length, tuser)
 
-            # A checksum that tshark finds bad must be bad in the expected packet too
+        # A checksum that tshark finds bad must be bad in the expected packet too
+        if record is not None:
             found = status.get(record + 1)
             if found is None:
                 problems.append("tshark did not report the frame")
@@ -641,28 +613,10 @@ def command_check(arguments):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Gerlach-DPRS joined packet flow")
-    commands = parser.add_subparsers(dest="command", required=True)
-    gen = commands.add_parser("gen", help="write the case directory of a suite")
-    gen.add_argument("--suite", required=True, help="case list dv/tests/cases/joined_<suite>.txt")
-    gen.add_argument("--out", required=True, help="case directory")
-    check = commands.add_parser("check", help="compare output.pcap and output.txt with expected")
-    check.add_argument("--dir", required=True, help="case directory")
-    arguments = parser.parse_args()
-
-    try:
-        if arguments.command == "gen":
-            passed, failed = command_gen(arguments)
-        else:
-            passed, failed = command_check(arguments)
-    except ERRORS as failure:
-        print(f"FAIL {failure}")
-        passed, failed = 0, 1
-    except (OSError, ValueError) as error:
-        print(f"FAIL {type(error).__name__}: {error}")
-        passed, failed = 0, 1
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return gdp_scapy.run_commands("Gerlach-DPRS joined packet flow",
+                                  "write the case directory of a suite",
+                                  "case list dv/tests/cases/joined_<suite>.txt", command_gen,
+                                  command_check, ERRORS, (OSError, ValueError))
 
 
 if __name__ == "__main__":

@@ -59,23 +59,33 @@ package joined_pkg;
   endfunction
 
   // MAC feeding the parser input
-  class joined_mac;
-    virtual prs_if jif;
-    joined_case    queue       [$];
-    int unsigned   gap_percent;
-    int unsigned   beat;
-    bit            offering;
-    bit            wire_pacing;
-    real           next_start;
-    int unsigned   stalls;
-    int unsigned   stalled     [$];
+  class joined_mac extends gdp_stream_source #(virtual prs_if, joined_case);
+    bit          wire_pacing;
+    real         next_start;
+    int unsigned stalls;
+    int unsigned stalled     [$];
 
     function new(virtual prs_if jif);
-      this.jif = jif;
+      super.new(jif);
+    endfunction
+
+    virtual function int unsigned head_beats();
+      return frame_beats(queue[0].frame);
+    endfunction
+
+    virtual function void head_beat(int unsigned k, output bit [511:0] data, output bit [63:0] keep,
+                                    output bit last, output bit user);
+      frame_beat(queue[0].frame, k, data, keep, last);
+      user = last && queue[0].tuser;
+    endfunction
+
+    virtual function void held();
+      stalls++;
+      if (stalled.size() == 0 || stalled[$] != queue[0].index) stalled.push_back(queue[0].index);
     endfunction
 
     // Start frames no faster than 100GbE at 320 MHz, 39.0625 bytes a cycle with preamble and gap
-    function bit paced();
+    virtual function bit may_offer();
       int length = queue[0].frame.size();
       if (!wire_pacing || beat != 0 || offering) return 1'b1;
       if (real'(now_cycle) < next_start) return 1'b0;
@@ -83,59 +93,6 @@ package joined_pkg;
       next_start += real'(((length < 64) ? 64 : length) + 20) / 39.0625;
       return 1'b1;
     endfunction
-
-    function bit busy();
-      return queue.size() > 0;
-    endfunction
-
-    function void drive_idle();
-      jif.s_tvalid = 1'b0;
-      jif.s_tlast = 1'b0;
-      jif.s_tuser = 1'b0;
-      offering = 1'b0;
-    endfunction
-
-    task run();
-      forever begin
-        @(negedge jif.clk);
-        if (jif.rst_n !== 1'b1) begin
-          beat = 0;
-          offering = 1'b0;
-        end else if (jif.s_tvalid && jif.s_tready !== 1'b1) begin
-          stalls++;
-          if (stalled.size() == 0 || stalled[$] != queue[0].index)
-            stalled.push_back(queue[0].index);
-        end else if (jif.s_tvalid && jif.s_tready === 1'b1) begin
-          beat++;
-          offering = 1'b0;
-          if (beat == frame_beats(queue[0].frame)) begin
-            void'(queue.pop_front());
-            beat = 0;
-          end
-        end
-
-        @(posedge jif.clk);
-        #2;
-        if (jif.rst_n !== 1'b1 || queue.size() == 0) begin
-          drive_idle();
-        end else if (!offering && gap_percent != 0 && chance(gap_percent)) begin
-          drive_idle();
-        end else if (!paced()) begin
-          drive_idle();
-        end else begin
-          bit [511:0] data;
-          bit [ 63:0] keep;
-          bit         last;
-          frame_beat(queue[0].frame, beat, data, keep, last);
-          jif.s_tdata = data;
-          jif.s_tkeep = keep;
-          jif.s_tlast = last;
-          jif.s_tuser = last && queue[0].tuser;
-          jif.s_tvalid = 1'b1;
-          offering = 1'b1;
-        end
-      end
-    endtask
   endclass
 
   // Packet buffer between the parser's packet output and the deparser's payload port
@@ -649,7 +606,7 @@ package joined_pkg;
                    int unsigned refuse, int unsigned ma_stall, int unsigned ma_max,
                    int unsigned phv_gap, int unsigned ready);
       buffer.depth = depth;
-      mac.gap_percent = mac_gap;
+      mac.stall_percent = mac_gap;
       buffer.stall_percent = buffer_stall;
       buffer.refuse_percent = refuse;
       ma.stall_percent = ma_stall;

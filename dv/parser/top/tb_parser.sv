@@ -362,186 +362,114 @@ module tb_parser;
     bench.check_counters();
   endtask
 
-  // Each cause alone and in pairs, at its boundary
-  task automatic test_errors();
+  // One packet of hop headers, built from its recipe, with the causes and P it intends
+  typedef struct {
+    string    test;
+    string    name;
+    string    recipe;
+    bit [5:0] causes;
+    int       offset;
+    bit       tuser;
+  } hop_case_t;
+
+  // Recipe words: "C0:4" a hop header of kind C0 and length 4, "C0:4*9" nine of them, "A0" the
+  // byte A0 alone, "#64" random bytes up to length 64 or a cut there, "last" the packet before
+  function automatic void build(ref bytes_t data, input string recipe);
+    string word = "";
+    if (recipe.substr(0, 3) != "last") data = {};
+    for (int i = 0; i <= recipe.len(); i++) begin
+      if (i < recipe.len() && recipe[i] != " ") begin
+        word = {word, recipe.substr(i, i)};
+      end else if (word != "") begin
+        follow(data, word);
+        word = "";
+      end
+    end
+  endfunction
+
+  function automatic void follow(ref bytes_t data, input string word);
+    int colon = -1;
+    int star = word.len();
+    int length;
+    int count = 1;
+    foreach (word[i]) begin
+      if (word[i] == ":") colon = i;
+      if (word[i] == "*") star = i;
+    end
+    if (word == "last") return;
+    if (word[0] == "#") begin
+      pad(data, word.substr(1, word.len() - 1).atoi());
+      return;
+    end
+    if (colon < 0) begin
+      data.push_back(8'(word.atohex()));
+      return;
+    end
+    length = word.substr(colon + 1, star - 1).atoi();
+    if (star < word.len()) count = word.substr(star + 1, word.len() - 1).atoi();
+    repeat (count) hop(data, 8'(word.substr(0, colon - 1).atohex()), length);
+  endfunction
+
+  // Each cause alone and in pairs at its boundary (errors), and steps of length zero (lookahead)
+  hop_case_t hop_cases[] = '{
+      '{"errors", "p254", "80:248 D0:6 #300", 6'h00, 254, 0},
+      '{"errors", "p255", "80:248 D0:7 #300", 6'h00, 255, 0},
+      '{"errors", "p256_window", "80:248 D0:8 #300", 6'h04, 248, 0},
+      '{"errors", "p255_len256", "80:248 D0:7 #256", 6'h00, 255, 0},
+      '{"errors", "p256_len256_window", "80:248 D0:8 #256", 6'h04, 248, 0},
+      '{"errors", "end_exact", "80:64 D0:36", 6'h00, 100, 0},
+      '{"errors", "end_short", "last #99", 6'h08, 64, 0},
+      '{"errors", "end_exact_one_beat", "D0:63", 6'h00, 63, 0},
+      '{"errors", "end_short_one_beat", "last #62", 6'h08, 0, 0},
+      '{"errors", "window_and_short", "80:248 D0:8 #250", 6'h0C, 248, 0},
+      '{"errors", "lookups9", "C0:4*8 D0:4 #80", 6'h00, 36, 0},
+      '{"errors", "lookups10", "C0:4*9 D0:4 #80", 6'h00, 40, 0},
+      '{"errors", "lookups11", "C0:4*10 D0:4 #80", 6'h02, 40, 0},
+      '{"errors", "no_match_first", "00 #64", 6'h01, 0, 0},
+      '{"errors", "no_match_tenth", "C0:4*9 00 #80", 6'h01, 36, 0},
+      '{"errors", "odd", "F0:5 #64", 6'h10, 5, 0},
+      '{"errors", "even", "F0:6 #64", 6'h00, 6, 0},
+      '{"errors", "upstream", "D0:12 #100", 6'h20, 12, 1},
+      '{"errors", "depth_odd", "C0:4*9 E0:5 #80", 6'h12, 41, 0},
+      '{"errors", "short_odd", "E0:5 D0:16 #10", 6'h18, 5, 0},
+      '{"errors", "window_odd", "E0:5 80:248 D0:4 #300", 6'h14, 253, 0},
+      '{"errors", "no_match_odd", "E0:5 00 #64", 6'h11, 5, 0},
+      '{"errors", "no_match_upstream", "00 #64", 6'h21, 0, 1},
+      '{"errors", "depth_upstream", "C0:4*11 #64", 6'h22, 40, 1},
+      '{"errors", "short_upstream", "80:64 D0:36 #99", 6'h28, 64, 1},
+      '{"lookahead", "peek_then_header", "A0 00 00 00 5A #64", 6'h00, 8, 0},
+      '{"lookahead", "peek_done", "A1 #64", 6'h00, 0, 0},
+      '{"lookahead", "peek_mid", "C0:4 A0 11 22 33 5C #16 D0:8 #64", 6'h00, 24, 0},
+      '{"lookahead", "peek_loop_depth", "A0 00 00 00 5B #64", 6'h02, 0, 0},
+      '{"lookahead", "zero_length_depth", "C0 00 #64", 6'h02, 0, 0},
+      '{"lookahead", "peek_no_match", "A0 00 00 00 00 #64", 6'h01, 0, 0},
+      '{"lookahead", "peek_past_window", "80:248 C0:4 A0 #300", 6'h01, 252, 0},
+      '{"lookahead", "peek_done_at_255", "80:248 C0:7 A1 #300", 6'h00, 255, 0},
+      '{"lookahead", "peek_done_at_packet_end", "80:248 C0:7 A1", 6'h00, 255, 0}
+  };
+
+  task automatic run_hop_cases(string test);
     bytes_t data;
     hop_graph();
     bench.load();
     verbose = 1'b1;
     bench.set_rates(20, 70, 70);
-
-    // P of 254, 255 and past 255
-    data = {};
-    hop(data, 8'h80, 248);
-    hop(data, 8'hD0, 6);
-    pad(data, 300);
-    intend(data, 0, 254, "p254");
-    data = {};
-    hop(data, 8'h80, 248);
-    hop(data, 8'hD0, 7);
-    pad(data, 300);
-    intend(data, 0, 255, "p255");
-    data = {};
-    hop(data, 8'h80, 248);
-    hop(data, 8'hD0, 8);
-    pad(data, 300);
-    intend(data, 6'h04, 248, "p256_window");
-    data = {};
-    hop(data, 8'h80, 248);
-    hop(data, 8'hD0, 7);
-    pad(data, 256);
-    intend(data, 0, 255, "p255_len256");
-    data = {};
-    hop(data, 8'h80, 248);
-    hop(data, 8'hD0, 8);
-    pad(data, 256);
-    intend(data, 6'h04, 248, "p256_len256_window");
-
-    // End of packet at a header's end and one byte before
-    data = {};
-    hop(data, 8'h80, 64);
-    hop(data, 8'hD0, 36);
-    intend(data, 0, 100, "end_exact");
-    void'(data.pop_back());
-    intend(data, 6'h08, 64, "end_short");
-    data = {};
-    hop(data, 8'hD0, 63);
-    intend(data, 0, 63, "end_exact_one_beat");
-    void'(data.pop_back());
-    intend(data, 6'h08, 0, "end_short_one_beat");
-    data = {};
-    hop(data, 8'h80, 248);
-    hop(data, 8'hD0, 8);
-    pad(data, 250);
-    intend(data, 6'h0C, 248, "window_and_short");
-
-    // 9, 10 and 11 lookups
-    for (int lookups = 9; lookups <= 11; lookups++) begin
-      data = {};
-      for (int i = 0; i < lookups - 1; i++) hop(data, 8'hC0, 4);
-      hop(data, 8'hD0, 4);
-      pad(data, 80);
-      intend(data, (lookups == 11) ? 6'h02 : 6'h00, (lookups == 11) ? 40 : 4 * lookups, $sformatf(
-             "lookups%0d", lookups));
+    foreach (hop_cases[i]) begin
+      if (hop_cases[i].test != test) continue;
+      build(data, hop_cases[i].recipe);
+      intend(data, hop_cases[i].causes, hop_cases[i].offset, hop_cases[i].name, hop_cases[i].tuser);
     end
-
-    // No match at the first and the tenth lookup
-    data = {8'h00};
-    pad(data, 64);
-    data[0] = 8'h00;
-    intend(data, 6'h01, 0, "no_match_first");
-    data = {};
-    for (int i = 0; i < 9; i++) hop(data, 8'hC0, 4);
-    data.push_back(8'h00);
-    pad(data, 80);
-    intend(data, 6'h01, 36, "no_match_tenth");
-
-    // ODD and UPSTREAM alone
-    data = {};
-    hop(data, 8'hF0, 5);
-    pad(data, 64);
-    intend(data, 6'h10, 5, "odd");
-    data = {};
-    hop(data, 8'hF0, 6);
-    pad(data, 64);
-    intend(data, 6'h00, 6, "even");
-    data = {};
-    hop(data, 8'hD0, 12);
-    pad(data, 100);
-    intend(data, 6'h20, 12, "upstream", 1);
-
-    // Two at once
-    data = {};
-    for (int i = 0; i < 9; i++) hop(data, 8'hC0, 4);
-    hop(data, 8'hE0, 5);
-    pad(data, 80);
-    intend(data, 6'h12, 41, "depth_odd");
-    data = {};
-    hop(data, 8'hE0, 5);
-    hop(data, 8'hD0, 16);
-    pad(data, 10);
-    intend(data, 6'h18, 5, "short_odd");
-    data = {};
-    hop(data, 8'hE0, 5);
-    hop(data, 8'h80, 248);
-    hop(data, 8'hD0, 4);
-    pad(data, 300);
-    intend(data, 6'h14, 253, "window_odd");
-    data = {};
-    hop(data, 8'hE0, 5);
-    data.push_back(8'h00);
-    pad(data, 64);
-    intend(data, 6'h11, 5, "no_match_odd");
-    data = {8'h00};
-    pad(data, 64);
-    data[0] = 8'h00;
-    intend(data, 6'h21, 0, "no_match_upstream", 1);
-    data = {};
-    for (int i = 0; i < 11; i++) hop(data, 8'hC0, 4);
-    pad(data, 64);
-    intend(data, 6'h22, 40, "depth_upstream", 1);
-    data = {};
-    hop(data, 8'h80, 64);
-    hop(data, 8'hD0, 36);
-    void'(data.pop_back());
-    intend(data, 6'h28, 64, "short_upstream", 1);
     bench.drain();
     bench.check_idle();
     bench.check_counters();
   endtask
 
-  // Steps of length zero
-  task automatic test_lookahead();
-    bytes_t data;
-    hop_graph();
-    bench.load();
-    verbose = 1'b1;
-    bench.set_rates(20, 70, 70);
+  task automatic test_errors();
+    run_hop_cases("errors");
+  endtask
 
-    data = '{8'hA0, 8'h00, 8'h00, 8'h00, 8'h5A};
-    pad(data, 64);
-    intend(data, 0, 8, "peek_then_header");
-    data = '{8'hA1};
-    pad(data, 64);
-    intend(data, 0, 0, "peek_done");
-    data = {};
-    hop(data, 8'hC0, 4);
-    data = {data, 8'hA0, 8'h11, 8'h22, 8'h33, 8'h5C};
-    pad(data, 16);
-    hop(data, 8'hD0, 8);
-    pad(data, 64);
-    intend(data, 0, 24, "peek_mid");
-    data = '{8'hA0, 8'h00, 8'h00, 8'h00, 8'h5B};
-    pad(data, 64);
-    intend(data, 6'h02, 0, "peek_loop_depth");
-    data = '{8'hC0, 8'h00};
-    pad(data, 64);
-    data[1] = 8'h00;
-    intend(data, 6'h02, 0, "zero_length_depth");
-    data = '{8'hA0, 8'h00, 8'h00, 8'h00, 8'h00};
-    pad(data, 64);
-    data[4] = 8'h00;
-    intend(data, 6'h01, 0, "peek_no_match");
-    data = {};
-    hop(data, 8'h80, 248);
-    hop(data, 8'hC0, 4);
-    data.push_back(8'hA0);
-    pad(data, 300);
-    intend(data, 6'h01, 252, "peek_past_window");
-    data = {};
-    hop(data, 8'h80, 248);
-    hop(data, 8'hC0, 7);
-    data.push_back(8'hA1);
-    pad(data, 300);
-    intend(data, 0, 255, "peek_done_at_255");
-    data = {};
-    hop(data, 8'h80, 248);
-    hop(data, 8'hC0, 7);
-    data.push_back(8'hA1);
-    intend(data, 0, 255, "peek_done_at_packet_end");
-    bench.drain();
-    bench.check_idle();
-    bench.check_counters();
+  task automatic test_lookahead();
+    run_hop_cases("lookahead");
   endtask
 
   // Extractions that overlap and that run past PHV byte 223

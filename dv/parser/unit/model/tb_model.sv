@@ -22,6 +22,22 @@ module tb_model;
     check(name, diff == "", diff);
   endtask
 
+  // Expected result, with the error flag set by any cause
+  function automatic prs_result_t result_of(bit [1791:0] phv, bit [31:0] bitmap, bit [3:0] prog,
+                                            bit [7:0] offset, bit [5:0] cause = 0,
+                                            bit [15:0] l4_csum = 0, bit [15:0] l4_sum = 0);
+    prs_result_t result = '0;
+    result.phv = phv;
+    result.bitmap = bitmap;
+    result.prog = prog;
+    result.offset = offset;
+    result.l4_csum = l4_csum;
+    result.l4_sum = l4_sum;
+    result.error = cause != 0;
+    result.cause = cause;
+    return result;
+  endfunction
+
   // Action words in register terms
   function automatic bit [31:0] act0(bit [7:0] next_state, bit [5:0] off0 = 0, bit [5:0] off1 = 0,
                                      bit [5:0] off2 = 0);
@@ -84,56 +100,35 @@ module tb_model;
     return phv;
   endfunction
 
+  typedef byte unsigned bytes_t[$];
+
+  // Bytes from hex digits, spaces ignored
+  function automatic bytes_t hex_bytes(string text);
+    bytes_t bytes;
+    string  digits = "";
+    foreach (text[i]) if (text[i] != " ") digits = {digits, text.substr(i, i)};
+    for (int i = 0; i + 1 < digits.len(); i += 2) begin
+      bytes.push_back(8'(digits.substr(i, i + 1).atohex()));
+    end
+    return bytes;
+  endfunction
+
+  // Ethernet header from 66:77:88:99:AA:BB to 00:11:22:33:44:55
+  function automatic bytes_t ethernet(bit [15:0] ethertype);
+    return {hex_bytes("0011 2233 4455 6677 8899 AABB"), ethertype[15:8], ethertype[7:0]};
+  endfunction
+
   // Ethernet, IPv4, UDP and four bytes of payload
   function automatic void eth_ipv4_udp(ref byte unsigned bytes[$], input bit [7:0] proto,
                                        input bit [15:0] csum);
-    bytes = '{
-        8'h00,
-        8'h11,
-        8'h22,
-        8'h33,
-        8'h44,
-        8'h55,
-        8'h66,
-        8'h77,
-        8'h88,
-        8'h99,
-        8'hAA,
-        8'hBB,
-        8'h08,
-        8'h00,
-        8'h45,
-        8'h00,
-        8'h00,
-        8'h20,
-        8'h00,
-        8'h01,
-        8'h00,
-        8'h00,
-        8'h40,
-        proto,
-        8'h12,
-        8'h34,
-        8'h0A,
-        8'h00,
-        8'h00,
-        8'h01,
-        8'h0A,
-        8'h00,
-        8'h00,
-        8'h02,
-        8'h12,
-        8'h34,
-        8'h56,
-        8'h78,
-        8'h00,
-        8'h0C,
-        csum[15:8],
-        csum[7:0],
-        8'hDE,
-        8'hAD,
-        8'hBE,
-        8'hEF
+    bytes = {
+      ethernet(16'h0800),
+      hex_bytes("4500 0020 0001 0000 40"),
+      proto,
+      hex_bytes("1234 0A00 0001 0A00 0002 1234 5678 000C"),
+      csum[15:8],
+      csum[7:0],
+      hex_bytes("DEAD BEEF")
     };
   endfunction
 
@@ -154,6 +149,14 @@ module tb_model;
     graph.set_progs(4'h2, 4'hE);
   endfunction
 
+  // Load the IPv4 graph into a model and build the packet for it
+  function automatic prs_model ipv4_case(prs_graph_gen graph, bit udp_len, bit [7:0] proto,
+                                         bit [15:0] csum, ref byte unsigned bytes[$]);
+    eth_ipv4_graph(graph, udp_len, proto);
+    eth_ipv4_udp(bytes, proto, csum);
+    return load(graph);
+  endfunction
+
   task automatic test_ipv4_udp();
     prs_graph_gen graph = new(1);
     prs_model model;
@@ -162,66 +165,43 @@ module tb_model;
     int unsigned total;
     $display("-- Ethernet, IPv4, UDP");
 
-    eth_ipv4_graph(graph, 1, 8'd17);
-    model = load(graph);
-    eth_ipv4_udp(bytes, 8'd17, 16'hABCD);
+    model = ipv4_case(graph, 1, 8'd17, 16'hABCD, bytes);
 
     // Sum the words by hand: addresses, protocol, UDP length, UDP header with its checksum zero
     total = 16'h0A00 + 16'h0001 + 16'h0A00 + 16'h0002 + 16'h0011 + 16'h000C;
     total += 16'h1234 + 16'h5678 + 16'h000C + 16'h0000;
     check("ipv4_udp hand sum", fold(total) == 16'h7CD8, $sformatf("%04h", fold(total)));
 
-    expected = '0;
-    expected.phv = phv_of(bytes, 0, 42);
-    expected.bitmap = 32'h7;
-    expected.prog = 4'h3;
-    expected.offset = 42;
-    expected.l4_csum = 16'hABCD;
-    expected.l4_sum = 16'h7CD8;
+    expected = result_of(phv_of(bytes, 0, 42), 32'h7, 4'h3, 42, 0, 16'hABCD, 16'h7CD8);
     check_result("ipv4_udp", expected, model.predict(make_packet("ipv4_udp", bytes)));
     check_result("ipv4_udp generator", expected, graph.predict(make_packet("ipv4_udp", bytes)));
 
     // Take the L4 length from the IPv4 total length, 32 - 20
-    eth_ipv4_graph(graph, 0, 8'd17);
-    model = load(graph);
+    model = ipv4_case(graph, 0, 8'd17, 16'hABCD, bytes);
     check_result("ipv4_udp ip length", expected, model.predict(make_packet("ip_len", bytes)));
 
     // Keep a zero UDP checksum as it is
-    eth_ipv4_graph(graph, 1, 8'd17);
-    model = load(graph);
-    eth_ipv4_udp(bytes, 8'd17, 16'h0000);
+    model = ipv4_case(graph, 1, 8'd17, 16'h0000, bytes);
     expected.phv = phv_of(bytes, 0, 42);
     expected.l4_csum = 16'h0000;
     check_result("udp csum zero", expected, model.predict(make_packet("udp_zero", bytes)));
 
     // Send a zero checksum of another protocol as 0xFFFF, with protocol word 0x0006
-    eth_ipv4_graph(graph, 1, 8'd6);
-    model = load(graph);
-    eth_ipv4_udp(bytes, 8'd6, 16'h0000);
+    model = ipv4_case(graph, 1, 8'd6, 16'h0000, bytes);
     expected.phv = phv_of(bytes, 0, 42);
     expected.l4_csum = 16'hFFFF;
     expected.l4_sum = fold(16'h7CD8 - 16'h0011 + 16'h0006);
     check_result("proto 6 csum zero", expected, model.predict(make_packet("tcp_zero", bytes)));
 
     // Fall through to the catch-all entry 3 on an IPv4 header with options
-    eth_ipv4_graph(graph, 1, 8'd17);
-    model = load(graph);
-    eth_ipv4_udp(bytes, 8'd17, 16'hABCD);
+    model = ipv4_case(graph, 1, 8'd17, 16'hABCD, bytes);
     bytes[14] = 8'h46;
-    expected = '0;
-    expected.phv = phv_of(bytes, 0, 14);
-    expected.phv = phv_of(bytes, 14, 34, expected.phv, 100);
-    expected.bitmap = 32'h21;
-    expected.prog = 4'h3;
-    expected.offset = 34;
+    expected = result_of(phv_of(bytes, 14, 34, phv_of(bytes, 0, 14), 100), 32'h21, 4'h3, 34);
     check_result("priority catch-all", expected, model.predict(make_packet("ihl6", bytes)));
 
     // End with NO_MATCH on another ethertype
     bytes[12] = 8'h86;
-    expected = '0;
-    expected.prog = 4'hE;
-    expected.error = 1;
-    expected.cause = 6'h01;
+    expected  = result_of('0, 0, 4'hE, 0, 6'h01);
     check_result("no match", expected, model.predict(make_packet("nomatch", bytes)));
   endtask
 
@@ -244,81 +224,12 @@ module tb_model;
     graph.set_progs(4'h1, 4'hF);
     model = load(graph);
 
-    bytes = '{
-        8'h00,
-        8'h11,
-        8'h22,
-        8'h33,
-        8'h44,
-        8'h55,
-        8'h66,
-        8'h77,
-        8'h88,
-        8'h99,
-        8'hAA,
-        8'hBB,
-        8'h86,
-        8'hDD,
-        8'h60,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h14,
-        8'h06,
-        8'h40,
-        8'h20,
-        8'h01,
-        8'h0D,
-        8'hB8,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h01,
-        8'h20,
-        8'h01,
-        8'h0D,
-        8'hB8,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h02,
-        8'h00,
-        8'h50,
-        8'h1F,
-        8'h90,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h01,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h00,
-        8'h50,
-        8'h10,
-        8'hFF,
-        8'hFF,
-        8'h12,
-        8'h34,
-        8'h00,
-        8'h00
+    bytes = {
+      ethernet(16'h86DD),
+      hex_bytes("6000 0000 0014 0640"),
+      hex_bytes("2001 0DB8 0000 0000 0000 0000 0000 0001"),
+      hex_bytes("2001 0DB8 0000 0000 0000 0000 0000 0002"),
+      hex_bytes("0050 1F90 0000 0001 0000 0000 5010 FFFF 1234 0000")
     };
 
     // Addresses, protocol 6, length 20 + 40 - 40, TCP header with its checksum zero
@@ -326,24 +237,12 @@ module tb_model;
     total += 16'h0050 + 16'h1F90 + 16'h0001 + 16'h5010 + 16'hFFFF;
     check("ipv6_tcp hand sum", fold(total) == 16'hCB80, $sformatf("%04h", fold(total)));
 
-    expected = '0;
-    expected.phv = phv_of(bytes, 0, 74);
-    expected.bitmap = 32'h19;
-    expected.prog = 4'h9;
-    expected.offset = 74;
-    expected.l4_csum = 16'h1234;
-    expected.l4_sum = 16'hCB80;
+    expected = result_of(phv_of(bytes, 0, 74), 32'h19, 4'h9, 74, 0, 16'h1234, 16'hCB80);
     check_result("ipv6_tcp", expected, model.predict(make_packet("ipv6_tcp", bytes)));
 
     // Match entry 10, which masks GEN, and miss entry 11 of generation 1
     model.apb_write(PRS_START, 32'h0000_0000, 4'hF);
-    expected = '0;
-    expected.phv = phv_of(bytes, 0, 14);
-    expected.bitmap = 32'h1;
-    expected.prog = 4'hF;
-    expected.offset = 14;
-    expected.error = 1;
-    expected.cause = 6'h01;
+    expected = result_of(phv_of(bytes, 0, 14), 32'h1, 4'hF, 14, 6'h01);
     check_result("other generation", expected, model.predict(make_packet("gen0", bytes)));
 
     // Write START with strobe 0 only
@@ -368,13 +267,7 @@ module tb_model;
     for (int p = 0; p < 64; p++) bytes.push_back(p);
 
     // Ten headers of four bytes, each written over PHV bytes 0 to 3
-    expected = '0;
-    expected.phv = phv_of(bytes, 36, 40);
-    expected.bitmap = 32'h8000_0000;
-    expected.prog = 4'hC;
-    expected.offset = 40;
-    expected.error = 1;
-    expected.cause = 6'h02;
+    expected = result_of(phv_of(bytes, 36, 40), 32'h8000_0000, 4'hC, 40, 6'h02);
     check_result("depth", expected, model.predict(make_packet("depth", bytes)));
 
     // Run ten lookahead steps
@@ -391,11 +284,7 @@ module tb_model;
     graph.add_entry(0, key(0, 8'h07, 8'd36), {1'b1, 8'hFF, 32'hFF}, 1, act0(8'h07), act1(4, 0, 0, 1
                     ), act2(1, 30, 0, 0), act3(0, 0, 0, 0));
     model = load(graph);
-    expected = '0;
-    expected.phv = phv_of(bytes, 32, 36);
-    expected.bitmap = 32'hC000_0000;
-    expected.prog = 4'h5;
-    expected.offset = 40;
+    expected = result_of(phv_of(bytes, 32, 36), 32'hC000_0000, 4'h5, 40);
     check_result("done on tenth", expected, model.predict(make_packet("done10", bytes)));
   endtask
 
@@ -420,13 +309,7 @@ module tb_model;
     bytes[20] = 40;
 
     // 20 + 16 + 320 is past byte 255 and past the 100 bytes
-    expected = '0;
-    expected.phv = phv_of(bytes, 0, 20);
-    expected.bitmap = 32'h1;
-    expected.prog = 4'h8;
-    expected.offset = 20;
-    expected.error = 1;
-    expected.cause = 6'h0C;
+    expected  = result_of(phv_of(bytes, 0, 20), 32'h1, 4'h8, 20, 6'h0C);
     check_result("window+short", expected, model.predict(make_packet("ws", bytes)));
 
     // Same header in a packet of five beats
@@ -446,11 +329,7 @@ module tb_model;
     graph.add_entry(1, key(0, 8'h01), {1'b1, 8'hFF, 32'h0}, 1, act0(8'h00), act1(19, 0, 3, 1), act2(
                     1, 1, 1, 20), act3(0, 0, 0, 0));
     model = load(graph);
-    expected = '0;
-    expected.phv = phv_of(bytes, 0, 20);
-    expected.phv = phv_of(bytes, 20, 224, expected.phv, 20);
-    expected.bitmap = 32'h3;
-    expected.offset = 255;
+    expected = result_of(phv_of(bytes, 20, 224, phv_of(bytes, 0, 20), 20), 32'h3, 4'h0, 255);
     check_result("end at 255", expected, model.predict(make_packet("e255", bytes)));
 
     // End at 256 in four full beats, WINDOW without SHORT
@@ -458,13 +337,7 @@ module tb_model;
     graph.add_entry(1, key(0, 8'h01), {1'b1, 8'hFF, 32'h0}, 1, act0(8'h00), act1(20, 0, 3, 1), act2(
                     1, 1, 1, 20), act3(0, 0, 0, 0));
     model = load(graph);
-    expected = '0;
-    expected.phv = phv_of(bytes, 0, 20);
-    expected.bitmap = 32'h1;
-    expected.prog = 4'h8;
-    expected.offset = 20;
-    expected.error = 1;
-    expected.cause = 6'h04;
+    expected = result_of(phv_of(bytes, 0, 20), 32'h1, 4'h8, 20, 6'h04);
     check_result("end at 256", expected, model.predict(make_packet("e256", bytes)));
 
     // Drop the bytes past PHV byte 223 and let the later header win the overlap
@@ -499,15 +372,18 @@ module tb_model;
     for (int p = 0; p < 100; p++) bytes.push_back(8'h11 * (p % 15));
 
     // Protocol 0x0011, UDP length 0x4455, then 0011 2233 4455 0000 8800 with the pad
-    expected = '0;
-    expected.phv = phv_of(bytes, 0, 9);
-    expected.bitmap = 32'h200;
-    expected.prog = 4'hD;
-    expected.offset = 9;
-    expected.l4_csum = 16'h6677;
-    expected.l4_sum = fold(16'h0011 + 16'h4455 + 16'h0011 + 16'h2233 + 16'h4455 + 16'h8800);
-    expected.error = 1;
-    expected.cause = 6'h10;
+    expected = result_of(
+        phv_of(
+            bytes, 0, 9
+        ),
+        32'h200,
+        4'hD,
+        9,
+        6'h10,
+        16'h6677,
+        fold(
+            16'h0011 + 16'h4455 + 16'h0011 + 16'h2233 + 16'h4455 + 16'h8800)
+    );
     clean = expected;
     check_result("odd", expected, model.predict(make_packet("odd", bytes)));
 
@@ -525,10 +401,7 @@ module tb_model;
 
     // Truncate to 8 bytes with tkeep, so the header is SHORT
     pkt.tkeep = '{prs_keep_of(8)};
-    expected = '0;
-    expected.prog = 4'hD;
-    expected.error = 1;
-    expected.cause = 6'h08;
+    expected  = result_of('0, 0, 4'hD, 0, 6'h08);
     check_result("tkeep length", expected, model.predict(pkt));
 
     // tuser on the last of four beats counts, on the fifth it does not

@@ -809,19 +809,29 @@ module tb_stage;
     return e;
   endfunction
 
-  // Same, with key byte k matched under a mask
-  function automatic entry_t byte_entry(logic [STATE_W-1:0] state, logic [STATE_W-1:0] state_mask,
-                                        int unsigned k, logic [7:0] byte_value,
-                                        logic [7:0] byte_mask, action_t a);
+  // Same, with the state and key bytes matched under masks
+  function automatic entry_t key_entry(logic [STATE_W-1:0] state, logic [STATE_W-1:0] state_mask,
+                                       logic [31:0] key_bytes, logic [31:0] key_mask, action_t a);
     entry_t e = state_entry(state, a);
     key_t   value = e.value;
     key_t   mask = e.mask;
     mask.state = state_mask;
-    value.bytes[k] = byte_value;
-    mask.bytes[k] = byte_mask;
+    value.bytes = key_bytes;
+    mask.bytes = key_mask;
     e.value = value;
     e.mask = mask;
     return e;
+  endfunction
+
+  // Same, with key byte k alone
+  function automatic entry_t byte_entry(logic [STATE_W-1:0] state, logic [STATE_W-1:0] state_mask,
+                                        int unsigned k, logic [7:0] byte_value,
+                                        logic [7:0] byte_mask, action_t a);
+    logic [31:0] key_bytes = '0;
+    logic [31:0] key_mask = '0;
+    key_bytes[8*k+:8] = byte_value;
+    key_mask[8*k+:8]  = byte_mask;
+    return key_entry(state, state_mask, key_bytes, key_mask, a);
   endfunction
 
   function automatic action_t step(logic [STATE_W-1:0] next_state, int unsigned len_const,
@@ -833,6 +843,13 @@ module tb_stage;
     a.done = done;
     a.ext_en = 1'b1;
     a.ext_base = 8'($urandom_range(PHV_BYTES - 1));
+    return a;
+  endfunction
+
+  function automatic action_t offset_step(logic [STATE_W-1:0] next_state, int unsigned len_const,
+                                          offsets_t next_off);
+    action_t a = step(next_state, len_const, 1'b0);
+    a.next_off = next_off;
     return a;
   endfunction
 
@@ -858,6 +875,39 @@ module tb_stage;
     p.pkt_len = pkt_len;
     return p;
   endfunction
+
+  // Entries with marks, bitmap slot or program, -1 for none
+  typedef struct {
+    logic [STATE_W-1:0] state;
+    logic [STATE_W-1:0] next_state;
+    int unsigned        len;
+    bit                 done;
+    bit                 ip_mark;
+    bit                 ip_v6;
+    bit                 l4_mark;
+    int unsigned        l4_csum_off;
+    int unsigned        l4_proto;
+    bit                 l4_udp_len;
+    int                 inst;
+    int                 prog;
+  } marked_entry_t;
+
+  // state, next state, length, done, IP mark, IPv6, L4 mark, checksum offset, protocol, UDP length,
+  // bitmap slot, program
+  marked_entry_t marked_entries[] = '{
+      '{8'h78, 8'h79, 20, 0, 1, 0, 0, 0, 0, 0, -1, -1},
+      '{8'h79, 8'h7A, 40, 0, 1, 1, 0, 0, 0, 0, -1, -1},
+      '{8'h7A, 8'h7B, 8, 0, 1, 0, 1, 6, 17, 1, -1, -1},
+      '{8'h7B, 8'h7C, 4, 0, 1, 0, 0, 0, 0, 0, -1, -1},
+      '{8'h7C, 8'h00, 4, 1, 0, 0, 1, 16, 6, 0, -1, -1},
+      '{8'h7D, 8'h00, 8, 1, 1, 0, 1, 0, 17, 0, -1, -1},
+      '{8'h80, 8'h81, 10, 0, 0, 0, 0, 0, 0, 0, 31, 5},
+      '{8'h81, 8'h82, 0, 0, 0, 0, 0, 0, 0, 0, 0, 9},
+      '{8'h82, 8'h00, 2, 1, 0, 0, 0, 0, 0, 0, -1, -1},
+      '{8'h83, 8'h00, 10, 1, 1, 0, 1, 0, 0, 0, 7, 3},
+      '{8'h84, 8'h83, 250, 0, 0, 0, 0, 0, 0, 0, -1, -1},
+      '{8'h85, 8'h83, 20, 0, 0, 0, 0, 0, 0, 0, -1, -1}
+  };
 
   localparam int NO_CAUSE = 0;
   localparam int NO_MATCH = 1;
@@ -892,33 +942,11 @@ module tb_stage;
     end
 
     // Lookahead steps of length 0
-    a = step(8'h69, 0, 1'b0);
-    a.next_off = {6'd4, 6'd3, 6'd2, 6'd1};
-    load(idx++, state_entry(8'h68, a));
-    begin
-      entry_t e = state_entry(8'h69, step(8'h6A, 0, 1'b0));
-      key_t   value = e.value;
-      key_t   mask = e.mask;
-      value.bytes = 32'h4433_2211;
-      mask.bytes = 32'hFFFF_FFFF;
-      e.value = value;
-      e.mask = mask;
-      load(idx++, e);
-    end
+    load(idx++, state_entry(8'h68, offset_step(8'h69, 0, {6'd4, 6'd3, 6'd2, 6'd1})));
+    load(idx++, key_entry(8'h69, 8'hFF, 32'h4433_2211, 32'hFFFF_FFFF, step(8'h6A, 0, 1'b0)));
     load(idx++, state_entry(8'h6A, step(8'h00, 6, 1'b1)));
-    a = step(8'h6C, 255, 1'b0);
-    a.next_off = {6'd0, 6'd63, 6'd1, 6'd0};
-    load(idx++, state_entry(8'h6B, a));
-    begin
-      entry_t e = state_entry(8'h6C, step(8'h00, 0, 1'b1));
-      key_t   value = e.value;
-      key_t   mask = e.mask;
-      value.bytes = 32'h0000_005A;
-      mask.bytes = 32'h00FF_FFFF;
-      e.value = value;
-      e.mask = mask;
-      load(idx++, e);
-    end
+    load(idx++, state_entry(8'h6B, offset_step(8'h6C, 255, {6'd0, 6'd63, 6'd1, 6'd0})));
+    load(idx++, key_entry(8'h6C, 8'hFF, 32'h0000_005A, 32'h00FF_FFFF, step(8'h00, 0, 1'b1)));
 
     // Length modes
     load(idx++, state_entry(8'h70, sized(LEN_LO_NIBBLE, 0, 0)));
@@ -928,59 +956,26 @@ module tb_stage;
     load(idx++, state_entry(8'h74, sized(LEN_HI_NIBBLE, 1, 7)));
     load(idx++, state_entry(8'h75, sized(LEN_BYTE_X8, 3, 1)));
 
-    // Checksum marks
-    a = step(8'h79, 20, 1'b0);
-    a.ip_mark = 1'b1;
-    load(idx++, state_entry(8'h78, a));
-    a = step(8'h7A, 40, 1'b0);
-    a.ip_mark = 1'b1;
-    a.ip_v6 = 1'b1;
-    load(idx++, state_entry(8'h79, a));
-    a = step(8'h7B, 8, 1'b0);
-    a.ip_mark = 1'b1;
-    a.l4_mark = 1'b1;
-    a.l4_csum_off = 6'd6;
-    a.l4_proto = 8'd17;
-    a.l4_udp_len = 1'b1;
-    load(idx++, state_entry(8'h7A, a));
-    a = step(8'h7C, 4, 1'b0);
-    a.ip_mark = 1'b1;
-    load(idx++, state_entry(8'h7B, a));
-    a = step(8'h00, 4, 1'b1);
-    a.l4_mark = 1'b1;
-    a.l4_proto = 8'd6;
-    a.l4_csum_off = 6'd16;
-    load(idx++, state_entry(8'h7C, a));
-    a = step(8'h00, 8, 1'b1);
-    a.ip_mark = 1'b1;
-    a.l4_mark = 1'b1;
-    a.l4_proto = 8'd17;
-    load(idx++, state_entry(8'h7D, a));
-
-    // Bitmap and program, and a header that is not taken
-    a = step(8'h81, 10, 1'b0);
-    a.inst_en = 1'b1;
-    a.inst = 5'd31;
-    a.prog_en = 1'b1;
-    a.prog = 4'd5;
-    load(idx++, state_entry(8'h80, a));
-    a = step(8'h82, 0, 1'b0);
-    a.inst_en = 1'b1;
-    a.inst = 5'd0;
-    a.prog_en = 1'b1;
-    a.prog = 4'd9;
-    load(idx++, state_entry(8'h81, a));
-    load(idx++, state_entry(8'h82, step(8'h00, 2, 1'b1)));
-    a = step(8'h00, 10, 1'b1);
-    a.inst_en = 1'b1;
-    a.inst = 5'd7;
-    a.prog_en = 1'b1;
-    a.prog = 4'd3;
-    a.ip_mark = 1'b1;
-    a.l4_mark = 1'b1;
-    load(idx++, state_entry(8'h83, a));
-    load(idx++, state_entry(8'h84, step(8'h83, 250, 1'b0)));
-    load(idx++, state_entry(8'h85, step(8'h83, 20, 1'b0)));
+    // Checksum marks, bitmap and program, and headers that are not taken
+    foreach (marked_entries[i]) begin
+      marked_entry_t row = marked_entries[i];
+      a = step(row.next_state, row.len, row.done);
+      a.ip_mark = row.ip_mark;
+      a.ip_v6 = row.ip_v6;
+      a.l4_mark = row.l4_mark;
+      a.l4_csum_off = KEY_OFF_W'(row.l4_csum_off);
+      a.l4_proto = 8'(row.l4_proto);
+      a.l4_udp_len = row.l4_udp_len;
+      if (row.inst >= 0) begin
+        a.inst_en = 1'b1;
+        a.inst = SLOT_W'(row.inst);
+      end
+      if (row.prog >= 0) begin
+        a.prog_en = 1'b1;
+        a.prog = PROG_IDX_W'(row.prog);
+      end
+      load(idx++, state_entry(row.state, a));
+    end
 
     // Chain whose fourth entry is replaced under a lookup
     load(idx++, state_entry(8'hC0, step(8'hC1, 4, 1'b0)));
@@ -1012,202 +1007,138 @@ module tb_stage;
     return e;
   endfunction
 
+  localparam int NONE = -1;
+
+  // One directed packet: its length, one byte and one start offset it sets, and the parse it intends
+  typedef struct {
+    string              name;
+    logic [STATE_W-1:0] start_state;
+    int                 want_pos;
+    int                 want_cause;
+    int                 want_count;
+    int                 pkt_len;
+    int                 at;
+    int                 value;
+    int                 key;
+    int                 offset;
+  } directed_case_t;
+
+  // name, start state, P, causes, lookups, packet length, byte, value, key byte, start offset
+  directed_case_t window_cases[] = '{
+      '{"P 254", 8'h10, 254, NO_CAUSE, 2, NONE, 200, 1, NONE, 0},
+      '{"P 255", 8'h10, 255, NO_CAUSE, 2, NONE, 200, 2, NONE, 0},
+      '{"P past 255", 8'h10, 200, WINDOW, 1, NONE, 200, 3, NONE, 0},
+      '{"P past 255, length 256", 8'h10, 200, WINDOW, 1, 256, 200, 3, NONE, 0},
+      '{"P past 255, length 255", 8'h10, 200, WINDOW | SHORT, 1, 255, 200, 3, NONE, 0},
+      '{"P 255, length 255", 8'h10, 255, NO_CAUSE, 2, 255, 200, 2, NONE, 0},
+      '{"P 255, length 254", 8'h10, 200, SHORT, 1, 254, 200, 2, NONE, 0},
+      '{"P 254, length 254", 8'h10, 254, NO_CAUSE, 2, 254, 200, 1, NONE, 0},
+      '{"one header of 255", 8'h16, 255, NO_CAUSE, 1, NONE, NONE, 0, NONE, 0},
+      '{"mode 3 length 256", 8'h17, 0, WINDOW, 0, NONE, 0, 32, NONE, 0},
+      '{"mode 3 length 248", 8'h17, 248, NO_CAUSE, 1, NONE, 0, 31, NONE, 0}
+  };
+
+  directed_case_t end_cases[] = '{
+      '{"end at header end", 8'h18, 34, NO_CAUSE, 2, 34, NONE, 0, NONE, 0},
+      '{"end a byte early", 8'h18, 20, SHORT, 1, 33, NONE, 0, NONE, 0},
+      '{"end after first header", 8'h18, 20, SHORT, 1, 20, NONE, 0, NONE, 0},
+      '{"end in first header", 8'h18, 0, SHORT, 0, 19, NONE, 0, NONE, 0}
+  };
+
+  directed_case_t count_cases[] = '{
+      '{"9 lookups", 8'h20, 36, NO_CAUSE, 9, NONE, 32, 8'hD0, NONE, 0},
+      '{"10 lookups", 8'h20, 40, NO_CAUSE, 10, NONE, 36, 8'hD0, NONE, 0},
+      '{"11 lookups", 8'h20, 40, DEPTH, 10, NONE, NONE, 0, NONE, 0},
+      '{"no match at 10th", 8'h20, 36, NO_MATCH, 9, NONE, 36, 8'hE0, NONE, 0},
+      '{"no match at 1st by key", 8'h20, 0, NO_MATCH, 0, NONE, 0, 8'hE0, NONE, 0},
+      '{"no match at 1st by state", 8'h50, 0, NO_MATCH, 0, NONE, NONE, 0, NONE, 0},
+      '{"depth at packet end", 8'h20, 40, DEPTH, 10, 40, NONE, 0, NONE, 0}
+  };
+
+  directed_case_t mode_cases[] = '{
+      '{"mode 1 on byte 2", 8'h73, 43, NO_CAUSE, 1, NONE, 5, 8'h0A, 2, 5},
+      '{"mode 1 high nibble ignored", 8'h73, 63, NO_CAUSE, 1, NONE, 5, 8'hAF, 2, 5},
+      '{"mode 2 on byte 1", 8'h74, 19, NO_CAUSE, 1, NONE, 9, 8'h3C, 1, 9},
+      '{"mode 3 on byte 3", 8'h75, 249, NO_CAUSE, 1, NONE, 63, 8'h1F, 3, 63},
+      '{"mode 3 on byte 3 past 255", 8'h75, 0, WINDOW, 0, NONE, 63, 8'h20, 3, 63},
+      '{"mode 1 short", 8'h70, 0, SHORT, 0, 59, 0, 8'h4F, NONE, 0}
+  };
+
+  directed_case_t mark_cases[] = '{
+      '{"marks", 8'h78, 76, NO_CAUSE, 5, NONE, NONE, 0, NONE, 0},
+      '{"both marks", 8'h7D, 8, NO_CAUSE, 1, NONE, NONE, 0, NONE, 0},
+      '{"bitmap and program", 8'h80, 12, NO_CAUSE, 3, NONE, NONE, 0, NONE, 0},
+      '{"not taken at window", 8'h84, 250, WINDOW, 1, NONE, NONE, 0, NONE, 0},
+      '{"not taken at window and end", 8'h84, 250, WINDOW | SHORT, 1, 255, NONE, 0, NONE, 0},
+      '{"not taken at end", 8'h85, 20, SHORT, 1, 25, NONE, 0, NONE, 0}
+  };
+
+  task automatic send_case(directed_case_t c);
+    packet_c p = directed(c.name, c.start_state, c.want_pos, c.want_cause, c.want_count);
+    if (c.pkt_len != NONE) p = ends(p, c.pkt_len);
+    if (c.key != NONE) p.start_off[c.key] = KEY_OFF_W'(c.offset);
+    if (c.at != NONE) p.bytes[c.at] = 8'(c.value);
+    send_both(p);
+  endtask
+
   // Directed cases at each boundary
   task automatic run_directed();
     packet_c p;
 
     $display("tb_stage: directed cases, window edge");
-    p = directed("P 254", 8'h10, 254, NO_CAUSE, 2);
-    p.bytes[200] = 8'd1;
-    p.finish();
-    send_both(p);
-    p = directed("P 255", 8'h10, 255, NO_CAUSE, 2);
-    p.bytes[200] = 8'd2;
-    p.finish();
-    send_both(p);
-    p = directed("P past 255", 8'h10, 200, WINDOW, 1);
-    p.bytes[200] = 8'd3;
-    p.finish();
-    send_both(p);
-    p = ends(directed("P past 255, length 256", 8'h10, 200, WINDOW, 1), 256);
-    p.bytes[200] = 8'd3;
-    p.finish();
-    send_both(p);
-    p = ends(directed("P past 255, length 255", 8'h10, 200, WINDOW | SHORT, 1), 255);
-    p.bytes[200] = 8'd3;
-    p.finish();
-    send_both(p);
-    p = ends(directed("P 255, length 255", 8'h10, 255, NO_CAUSE, 2), 255);
-    p.bytes[200] = 8'd2;
-    p.finish();
-    send_both(p);
-    p = ends(directed("P 255, length 254", 8'h10, 200, SHORT, 1), 254);
-    p.bytes[200] = 8'd2;
-    p.finish();
-    send_both(p);
-    p = ends(directed("P 254, length 254", 8'h10, 254, NO_CAUSE, 2), 254);
-    p.bytes[200] = 8'd1;
-    p.finish();
-    send_both(p);
-    p = directed("one header of 255", 8'h16, 255, NO_CAUSE, 1);
-    p.finish();
-    send_both(p);
-    p = directed("mode 3 length 256", 8'h17, 0, WINDOW, 0);
-    p.bytes[0] = 8'd32;
-    p.finish();
-    send_both(p);
-    p = directed("mode 3 length 248", 8'h17, 248, NO_CAUSE, 1);
-    p.bytes[0] = 8'd31;
-    p.finish();
-    send_both(p);
+    foreach (window_cases[i]) send_case(window_cases[i]);
     drain();
 
     $display("tb_stage: directed cases, packet end");
-    send_both(ends(directed("end at header end", 8'h18, 34, NO_CAUSE, 2), 34));
-    send_both(ends(directed("end a byte early", 8'h18, 20, SHORT, 1), 33));
-    send_both(ends(directed("end after first header", 8'h18, 20, SHORT, 1), 20));
-    send_both(ends(directed("end in first header", 8'h18, 0, SHORT, 0), 19));
+    foreach (end_cases[i]) send_case(end_cases[i]);
     p = directed("longer ignores length", 8'h18, 34, NO_CAUSE, 2);
     p.pkt_len = 5;
-    p.finish();
     send_both(p);
     p = ends(directed("upstream passes", 8'h18, 34, NO_CAUSE, 2), 40);
     p.upstream = 1'b1;
-    p.finish();
     send_both(p);
     drain();
 
     $display("tb_stage: directed cases, lookup count");
-    p = directed("9 lookups", 8'h20, 36, NO_CAUSE, 9);
-    p.bytes[32] = 8'hD0;
-    p.finish();
-    send_both(p);
-    p = directed("10 lookups", 8'h20, 40, NO_CAUSE, 10);
-    p.bytes[36] = 8'hD0;
-    p.finish();
-    send_both(p);
-    p = directed("11 lookups", 8'h20, 40, DEPTH, 10);
-    p.finish();
-    send_both(p);
-    p = directed("no match at 10th", 8'h20, 36, NO_MATCH, 9);
-    p.bytes[36] = 8'hE0;
-    p.finish();
-    send_both(p);
-    p = directed("no match at 1st by key", 8'h20, 0, NO_MATCH, 0);
-    p.bytes[0] = 8'hE0;
-    p.finish();
-    send_both(p);
-    p = directed("no match at 1st by state", 8'h50, 0, NO_MATCH, 0);
-    p.finish();
-    send_both(p);
-    p = ends(directed("depth at packet end", 8'h20, 40, DEPTH, 10), 40);
-    p.finish();
-    send_both(p);
+    foreach (count_cases[i]) send_case(count_cases[i]);
     drain();
 
     $display("tb_stage: directed cases, lookahead");
     p = directed("two lookaheads", 8'h68, 6, NO_CAUSE, 3);
     {p.bytes[4], p.bytes[3], p.bytes[2], p.bytes[1]} = 32'h4433_2211;
-    p.finish();
     send_both(p);
     p = directed("lookahead key differs", 8'h68, 0, NO_MATCH, 1);
     {p.bytes[4], p.bytes[3], p.bytes[2], p.bytes[1]} = 32'h4434_2211;
-    p.finish();
     send_both(p);
     p = directed("lookahead at 255", 8'h6B, 255, NO_CAUSE, 2);
     for (int unsigned b = 0; b < 64; b++) p.bytes[b] = 8'($urandom_range(1, 255));
     p.bytes[255] = 8'h5A;
-    p.finish();
     send_both(p);
     p = ends(directed("lookahead past the end", 8'h6B, 255, NO_MATCH, 1), 255);
     for (int unsigned b = 0; b < 64; b++) p.bytes[b] = 8'($urandom_range(1, 255));
     p.bytes[255] = 8'h5A;
-    p.finish();
     send_both(p);
     drain();
 
     $display("tb_stage: directed cases, length modes");
     foreach (directed_nibbles[i]) begin
-      p = directed(
-          $sformatf(
-              "mode 1 byte %02h", directed_nibbles[i]
-          ),
-          8'h70,
-          4 * (directed_nibbles[i] % 16),
-          NO_CAUSE,
-          1
-      );
-      p.bytes[0] = directed_nibbles[i];
-      p.finish();
-      send_both(p);
-      p = directed(
-          $sformatf(
-              "mode 2 byte %02h", directed_nibbles[i]
-          ),
-          8'h71,
-          4 * (directed_nibbles[i] / 16),
-          NO_CAUSE,
-          1
-      );
-      p.start_off[3] = 6'd12;
-      p.bytes[12] = directed_nibbles[i];
-      p.finish();
-      send_both(p);
+      byte unsigned value = directed_nibbles[i];
+      send_case('{$sformatf("mode 1 byte %02h", value), 8'h70, 4 * (value % 16), NO_CAUSE, 1, NONE,
+                0, value, NONE, 0});
+      send_case('{$sformatf("mode 2 byte %02h", value), 8'h71, 4 * (value / 16), NO_CAUSE, 1, NONE,
+                12, value, 3, 12});
     end
     foreach (directed_units[i]) begin
-      int unsigned len = 8 + 8 * directed_units[i];
-      p = directed(
-          $sformatf(
-              "mode 3 byte %0d", directed_units[i]
-          ),
-          8'h72,
-          len > 255 ? 0 : len,
-          len > 255 ? WINDOW : NO_CAUSE,
-          len > 255 ? 0 : 1
-      );
-      p.start_off[1] = 6'd1;
-      p.bytes[1] = directed_units[i];
-      p.finish();
-      send_both(p);
+      byte unsigned value = directed_units[i];
+      int len = 8 + 8 * value;
+      send_case('{$sformatf("mode 3 byte %0d", value), 8'h72, len > 255 ? 0 : len,
+                len > 255 ? WINDOW : NO_CAUSE, len > 255 ? 0 : 1, NONE, 1, value, 1, 1});
     end
-    p = directed("mode 1 on byte 2", 8'h73, 43, NO_CAUSE, 1);
-    p.start_off[2] = 6'd5;
-    p.bytes[5] = 8'h0A;
-    p.finish();
-    send_both(p);
-    p = directed("mode 1 high nibble ignored", 8'h73, 63, NO_CAUSE, 1);
-    p.start_off[2] = 6'd5;
-    p.bytes[5] = 8'hAF;
-    p.finish();
-    send_both(p);
-    p = directed("mode 2 on byte 1", 8'h74, 19, NO_CAUSE, 1);
-    p.start_off[1] = 6'd9;
-    p.bytes[9] = 8'h3C;
-    p.finish();
-    send_both(p);
-    p = directed("mode 3 on byte 3", 8'h75, 249, NO_CAUSE, 1);
-    p.start_off[3] = 6'd63;
-    p.bytes[63] = 8'h1F;
-    p.finish();
-    send_both(p);
-    p = directed("mode 3 on byte 3 past 255", 8'h75, 0, WINDOW, 0);
-    p.start_off[3] = 6'd63;
-    p.bytes[63] = 8'h20;
-    p.finish();
-    send_both(p);
-    p = ends(directed("mode 1 short", 8'h70, 0, SHORT, 0), 59);
-    p.bytes[0] = 8'h4F;
-    p.finish();
-    send_both(p);
+    foreach (mode_cases[i]) send_case(mode_cases[i]);
     drain();
 
     $display("tb_stage: directed cases, marks, bitmap and program");
-    send_both(directed("marks", 8'h78, 76, NO_CAUSE, 5));
-    send_both(directed("both marks", 8'h7D, 8, NO_CAUSE, 1));
-    send_both(directed("bitmap and program", 8'h80, 12, NO_CAUSE, 3));
-    send_both(directed("not taken at window", 8'h84, 250, WINDOW, 1));
-    send_both(ends(directed("not taken at window and end", 8'h84, 250, WINDOW | SHORT, 1), 255));
-    send_both(ends(directed("not taken at end", 8'h85, 20, SHORT, 1), 25));
+    foreach (mark_cases[i]) send_case(mark_cases[i]);
     drain();
   endtask
 
