@@ -57,7 +57,7 @@ COV_BUILD := $(BUILD)/cov
 	mutants clean $(addprefix lint-,deparser parser) $(addprefix elab-,deparser parser) \
 	$(addprefix test-,deparser parser joined) \
 	$(addprefix mutants-,deparser parser) $(addprefix synth-,deparser parser) \
-	$(addprefix formal-,deparser parser)
+	$(addprefix formal-,deparser parser) $(addprefix coverage-,deparser parser)
 
 all: lint elab test
 
@@ -107,14 +107,14 @@ parser-bins: $(addprefix parser-unit-bin-,$(PARSER_UNITS)) parser-top-bin
 parser-unit-bin-%:
 	@mkdir -p $(PARSER_BUILD)/unit/$*
 	@echo "build: parser unit $*"
-	@$(VERILATOR) $(TB_FLAGS) --top-module tb_$* -f dv/parser/unit/$*/tb.f -Mdir $(PARSER_BUILD)/unit/$* \
+	@$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) --top-module tb_$* -f dv/parser/unit/$*/tb.f -Mdir $(PARSER_BUILD)/unit/$* \
 	  -o Vtb_$* > $(PARSER_BUILD)/unit-$*-build.log 2>&1 || \
 	  { tail -n 40 $(PARSER_BUILD)/unit-$*-build.log; exit 1; }
 
 parser-top-bin:
 	@mkdir -p $(PARSER_BUILD)/top
 	@echo "build: parser top-level testbench"
-	@$(VERILATOR) $(TB_FLAGS) --top-module tb_parser -f dv/parser/top/tb.f -Mdir $(PARSER_BUILD)/top \
+	@$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) --top-module tb_parser -f dv/parser/top/tb.f -Mdir $(PARSER_BUILD)/top \
 	  -o Vtb_parser > $(PARSER_BUILD)/top-build.log 2>&1 || \
 	  { tail -n 40 $(PARSER_BUILD)/top-build.log; exit 1; }
 
@@ -148,8 +148,10 @@ test-joined:
 	$(PYTHON) dv/scripts/run_tests.py --dv dv/joined --top joined --build $(JOINED_BUILD) \
 	  --scapy dv/joined/scripts/joined_scapy.py --jobs $(JOBS)
 
-# Run every deparser test on coverage builds, then merge and check the figures
-coverage:
+# Run every test of each block on coverage builds, then merge and check the figures
+coverage: $(addprefix coverage-,$(BLOCKS))
+
+coverage-deparser:
 	@mkdir -p $(COV_BUILD)
 	@$(MAKE) --no-print-directory -j $(BIN_JOBS) unit-bins top-bin BUILD=$(COV_BUILD) \
 	  COV_FLAGS="--coverage-line --coverage-user"
@@ -157,6 +159,18 @@ coverage:
 	$(PYTHON) dv/scripts/run_tests.py --build $(COV_BUILD) --jobs $(JOBS) --coverage $(COV_BUILD)/data
 	$(PYTHON) dv/scripts/coverage.py --data $(COV_BUILD)/data --out $(COV_BUILD) \
 	  --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst
+
+coverage-parser:
+	@mkdir -p $(COV_BUILD)/parser
+	@$(MAKE) --no-print-directory -j $(BIN_JOBS) parser-bins BUILD=$(COV_BUILD) \
+	  COV_FLAGS="--coverage-line --coverage-user"
+	rm -rf $(COV_BUILD)/parser/data
+	$(PYTHON) dv/scripts/run_tests.py --dv dv/parser --top parser --build $(COV_BUILD)/parser \
+	  --scapy dv/parser/scripts/prs_scapy.py --no-check --jobs $(JOBS) \
+	  --coverage $(COV_BUILD)/parser/data
+	$(PYTHON) dv/scripts/coverage.py --data $(COV_BUILD)/parser/data --out $(COV_BUILD)/parser \
+	  --exclusions dv/parser/coverage/exclusions.txt --plan doc/parser/testplan.rst \
+	  --rtl 'rtl/gdp_prs_*.sv' rtl/gdp_parser_top.sv --cover-dir dv/parser/top/
 
 # Synthesize each block on asap7 with the stock flow, then time it before placement
 synth: $(addprefix synth-,$(BLOCKS))

@@ -3,6 +3,7 @@
 
 import argparse
 import collections
+import fnmatch
 import glob
 import os
 import re
@@ -156,6 +157,10 @@ def main():
     parser.add_argument("--out", required=True, help="folder for the merged data")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True, help="test plan that names the cover points")
+    parser.add_argument("--rtl", nargs="+", default=["rtl/*"],
+                        help="source files of the block, as patterns from the repository root")
+    parser.add_argument("--cover-dir", default="dv/top/",
+                        help="testbench folder whose covergroups hold the cover points")
     options = parser.parse_args()
     failures = []
 
@@ -186,7 +191,8 @@ def main():
     rtl = collections.defaultdict(list)
     sources = {}
     for point in points.values():
-        if point.type in BINS or not point.file.startswith("rtl/"):
+        if point.type in BINS or not any(fnmatch.fnmatchcase(point.file, pattern)
+                                         for pattern in options.rtl):
             continue
         if point.file not in sources:
             with open(os.path.join(ROOT, point.file)) as handle:
@@ -258,7 +264,7 @@ def main():
     # Check the cover points against the plan
     bins = collections.defaultdict(list)
     for point in points.values():
-        if point.type in BINS and point.file.startswith("dv/top/"):
+        if point.type in BINS and point.file.startswith(options.cover_dir):
             parts = point.name.replace("__vlAnonCG_", "").split(".")
             bins[".".join(parts[:2])].append((".".join(parts[2:]), point.count))
     planned = plan_points(os.path.join(ROOT, options.plan))

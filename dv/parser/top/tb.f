@@ -8,3 +8,4 @@ dv/parser/sva/gdp_prs_apb_regs_sva.sv
 dv/parser/top/prs_model_pkg.sv
 dv/parser/top/prs_tb_pkg.sv
 dv/parser/top/tb_parser.sv
+dv/parser/top/prs_coverage.sv

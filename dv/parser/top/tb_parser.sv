@@ -1401,6 +1401,79 @@ module tb_parser;
     bench.check_idle();
   endtask
 
+  // READBACK that waits for a COMMIT's action while the PHV port holds the pipeline
+  task automatic test_readback_wait();
+    bit [11:0] staging[] = '{
+        REG_STAGE_VALUE0,
+        REG_STAGE_VALUE1,
+        REG_STAGE_MASK0,
+        REG_STAGE_MASK1,
+        REG_STAGE_VALID,
+        REG_STAGE_ACTION0,
+        REG_STAGE_ACTION1,
+        REG_STAGE_ACTION2,
+        REG_STAGE_ACTION3
+    };
+    bit [31:0] committed[bit [11:0]];
+
+    smoke_graph();
+    bench.load();
+    bench.set_rates(10, 100, 100);
+    for (int round = 0; round < 2; round++) begin
+      int entry = urange(40, 63);
+      int release_cycle = 0;
+
+      // Fill the block while the PHV port is held
+      bench.phv.ready.hold = 1'b1;
+      random_smoke(24);
+      bench.step(400);
+      $display("readback_wait [cycle %0d] round %0d, %0d PHVs held, entry %0d", now_cycle, round,
+               bench.phv.pending.size(), entry);
+
+      // Commit an entry that matches nothing, then scramble the staging registers
+      foreach (staging[i]) begin
+        bit [31:0] data = (staging[i] == REG_STAGE_VALID) ? 32'h0 : $urandom;
+        bench.apb.write(staging[i], data);
+        committed[staging[i]] = model.reg_read(staging[i]);
+      end
+      bench.apb.write(REG_COMMIT, entry);
+      foreach (staging[i]) if (staging[i] != REG_STAGE_VALID) bench.apb.write(staging[i], $urandom);
+
+      // READBACK waits until the pipeline moves and the action is written
+      fork
+        begin
+          bench.step(60);
+          release_cycle = now_cycle;
+          bench.phv.ready.hold = 1'b0;
+          bench.phv.ready.set_random(70);
+        end
+      join_none
+      bench.apb.long_commit = 1'b1;
+      bench.apb.write(REG_READBACK, entry);
+      bench.apb.long_commit = 1'b0;
+      tally(bench.apb.last_cycles > 1 && bench.apb.last_done > release_cycle && release_cycle > 0,
+            $sformatf(
+            "readback_wait: READBACK done in cycle %0d after %0d access cycles, PHV port released in %0d",
+            bench.apb.last_done,
+            bench.apb.last_cycles,
+            release_cycle
+            ));
+      $display(
+          "readback_wait [cycle %0d] READBACK took %0d access cycles, PHV port released in %0d",
+          now_cycle, bench.apb.last_cycles, release_cycle);
+
+      // Staging holds the committed entry again
+      foreach (staging[i]) begin
+        bench.apb.read_check(staging[i], committed[staging[i]], '1, $sformatf(
+                             "after a waiting READBACK of entry %0d", entry));
+      end
+      while (bench.phv.ready.hold) bench.step(1);
+      bench.drain();
+    end
+    bench.check_idle();
+    bench.check_counters();
+  endtask
+
   initial begin
     string       name;
     int unsigned seed;
@@ -1432,6 +1505,7 @@ module tb_parser;
       "reset_mid": test_reset_mid();
       "latency": test_latency();
       "regs": test_regs();
+      "readback_wait": test_readback_wait();
       default: tally(1'b0, $sformatf("unknown test %s", name));
     endcase
     bench.finish();

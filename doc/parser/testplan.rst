@@ -1,0 +1,339 @@
+Gerlach-DPRS parser test plan
+=============================
+
+The parser is checked at two levels. The unit testbenches drive one unit
+through its ports against a model of that unit's job in the design notes. The
+top-level tests run ``gdp_parser_top`` in ``tb_parser`` against the
+reference model ``prs_model_pkg``, which is written from the interface
+specification. The model predicts every PHV with its bitmap, program, P, C, m
+and causes from the graph and registers in force at the packet's turn, and
+the PHV sink compares each handshake with the prediction, in order. The packet
+sink compares every output beat with the beat that was sent, including
+``o_m_tuser``. At the end of each test the counters and ERR_STATUS are read
+over APB and compared with the counts of the sinks, and STATUS must read IDLE.
+
+Building and running
+--------------------
+
+``make test-parser`` builds every unit testbench and ``tb_parser`` into
+``$(BUILD)/parser`` and runs the lists ``dv/parser/unit/*/tests.txt`` and
+``dv/parser/top/tests.txt``. A unit without a list runs once with seed 1. You
+can run one test by hand:
+
+.. code-block:: sh
+
+   build/parser/top/Vtb_parser +TEST=errors +SEED=1 +verilator+rand+reset+2 \
+     +verilator+seed+1
+
+The ``kat`` test also takes ``+CASES=<dir>``, a directory that
+``dv/parser/scripts/prs_scapy.py gen`` fills with the register writes, the
+packets and the PHVs that scapy expects. The runner expands
+``+CASES=@std`` into a fresh directory built from
+``dv/tests/cases/parser_std.txt``.
+
+Every run prints its progress and ends with a line ``N passed, M failed``. A
+run fails on any failed check, on no passed check, and when no handshake
+happens for the watchdog time while beats or PHVs are outstanding.
+
+Checks on every packet
+----------------------
+
+Besides the PHV and beat comparisons, ``tb_parser`` checks these rules in every
+cycle:
+
+* a valid on any of the three streams stays high, with its data stable, until
+  the transfer is taken (the input rule checks the testbench itself);
+* the four handshake outputs are known out of reset and low in every cycle of
+  reset;
+* a PHV is offered only after all but the last of its window beats have left
+  on the packet output.
+
+Every APB access is checked as it completes. ``o_pslverr`` must match the
+register map, a COMMIT with ``i_pstrb[0]`` set must take at least two access
+cycles, every other access one (apart from the READBACK that
+``readback_wait`` makes wait), and a read of a register whose value the model
+knows must return it.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 66 20
+
+   * - Unit
+     - What it checks
+     - Runs
+   * - ``apb``
+     - ``gdp_prs_apb_regs`` against a register model with a TCAM stand-in:
+       reset values, round trips with strobes, error responses, W1C and the
+       counters with events in the setup and access cycles, STATUS from the
+       busy and old-generation inputs, START and START_OFFSETS, COMMIT and
+       READBACK with and without a busy TCAM, and back-to-back accesses
+     - 1
+   * - ``csum``
+     - ``gdp_prs_csum`` against C, m and ODD computed word by word from the
+       specification, for directed and random windows and marks, with a list
+       of scenarios that must each be reached
+     - 1
+   * - ``extract``
+     - ``gdp_prs_extract`` against headers applied in order onto a zero PHV,
+       for X and Y packets, with corners such as overlaps within and across
+       the two lane steps, rotation that wraps, headers past PHV byte 223
+       and a stall while the PHV waits
+     - 1
+   * - ``ingress``
+     - ``gdp_prs_ingress`` against the window, length, longer flag, UPSTREAM
+       and turn the specification gives: single-beat bursts, ENABLE, reset in
+       traffic and wire pacing
+     - 4 seeds
+   * - ``model``
+     - ``prs_model_pkg`` itself against hand values for IPv4, IPv6, every
+       cause and the registers, and against the graph generator on random
+       graphs
+     - 1
+   * - ``stage``
+     - One ``gdp_prs_stage`` with a TCAM model, X and Y packets with their
+       expected parse and COMMITs placed around single lookups
+     - 1
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - Test
+     - What it checks
+     - Seeds
+   * - ``smoke``
+     - A graph of Ethernet, IPv4 and UDP or TCP. UDP frames of 42 to 700
+       bytes, a TCP frame, ARP and an IPv4 header with options (NO_MATCH), a
+       41-byte runt (SHORT), then 20 frames under gaps and backpressure
+     - 1
+   * - ``random``
+     - Two rounds per seed of a random graph of 1 to 64 entries and 150
+       packets of up to 2,000 bytes, with random gaps, ready rates and
+       ``i_s_tuser`` on beats before the last
+     - 1 to 8
+   * - ``kat``
+     - The standard graph and the scapy cases of ``parser_std.txt``. Each
+       PHV is compared with the values scapy computed, and every case where
+       the model differs from scapy is printed
+     - 1, 2
+   * - ``errors``
+     - Each cause at its boundary on a graph whose headers carry their own
+       kind and length: P of 254, 255 and 256, a header ending exactly at the
+       packet's end and one byte past it, WINDOW and SHORT together, 9, 10
+       and 11 lookups, NO_MATCH at the first and tenth lookup, ODD and
+       UPSTREAM alone, and each pair of causes that the graph can make
+     - 1, 2
+   * - ``lookahead``
+     - Steps of length zero, at the start, in the middle, in a loop that ends
+       with DEPTH, past the window and at P of 255
+     - 1
+   * - ``overlap``
+     - Extractions that overlap in the PHV, fixed and 60 random stacks
+     - 1, 2
+   * - ``phv223``
+     - Extractions that end at and run past PHV byte 223
+     - 1
+   * - ``upstream``
+     - ``i_s_tuser`` on the last beat inside and after the window, a short
+       beat before the last, last beats whose tkeep has a gap or is empty,
+       and ``i_s_tuser`` on beats before the last
+     - 1, 2
+   * - ``burst``
+     - 40 single-beat packets back to back. The first six are taken in
+       consecutive cycles and the rest one every two cycles, and every PHV
+       comes at the cycle the turn rules give
+     - 1
+   * - ``wire_pace``
+     - Frames of 64 to 9,216 bytes at 100GbE wire pacing with both outputs
+       ready. No input stall is allowed, and every PHV comes at the cycle the
+       turn rules give
+     - 1, 2
+   * - ``stalls``
+     - Spans of 300 to 2,000 cycles with the PHV port, the packet output or
+       both held, on a random graph
+     - 1 to 3
+   * - ``commit_live``
+     - A COMMIT whose first access cycle is the compare cycle of a lookup on
+       its entry, or the cycle before, on X and Y turns, and a PROGS write in
+       the turn cycle and the cycle before. Then entry 5 changes twelve times
+       under traffic
+     - 1, 2
+   * - ``gen_change``
+     - The graph change of the specification while the PHV port is held:
+       COMMIT of a generation-1 entry, START, DRAIN polled until clear, a
+       second COMMIT that waits for the first one's action, and the old
+       entry removed. No packet may show the old graph after one shows the
+       new
+     - 1 to 3
+   * - ``enable``
+     - CTRL.ENABLE cleared during a long packet and against a stream of
+       single-beat packets. No first beat is taken from two cycles after the
+       clear, and every started packet finishes
+     - 1, 2
+   * - ``reset_mid``
+     - Reset three times in traffic, once with the PHV port held. A beat and
+       an APB setup come in the first cycle after reset, registers read their
+       reset values, entries keep their contents with the valid bit clear,
+       and the first packet waits for ENABLE
+     - 1 to 3
+   * - ``latency``
+     - ``o_phv_valid`` at W + 27 for a packet that finds the block idle, for
+       lengths of 42 to 1,000 bytes with and without input gaps and for a
+       NO_MATCH packet, and a second packet 1 to 5 cycles behind the first
+       at the cycle of its turn
+     - 1
+   * - ``regs``
+     - Reset values, round trips with random strobes, RO, unmapped and WO
+       accesses, counters, ERR_STATUS and its W1C, CNT_CLEAR with and without
+       ``i_pstrb[0]``, and READBACK of committed entries
+     - 1, 2
+   * - ``readback_wait``
+     - Two rounds of a COMMIT while the held PHV port stalls the pipeline,
+       then a READBACK of the same entry. The READBACK must hold
+       ``o_pready`` low until the port is released and the pipeline moves,
+       and the staging registers must then read the committed entry
+     - 1, 2
+
+Coverage
+--------
+
+``make coverage BLOCK=parser`` builds the parser's unit testbenches and
+``tb_parser`` again with ``--coverage-line --coverage-user`` into
+``$(BUILD)/cov/parser`` and runs the same lists as ``make test-parser``. Each
+run writes its own data file. ``dv/scripts/coverage.py`` merges them into
+``$(BUILD)/cov/parser/merged.dat``, prints the figures of each file and of the
+block, and leaves annotated sources in ``$(BUILD)/cov/parser/annotated``.
+``make coverage BLOCK=all`` runs the deparser's coverage and then the
+parser's.
+
+.. code-block:: sh
+
+   make coverage BLOCK=parser BUILD=build JOBS=4
+
+The figures count the files ``rtl/gdp_prs_*.sv`` and
+``rtl/gdp_parser_top.sv``. The shared clock gate and FIFO are counted with the
+deparser. Points are counted and assertion sections are left out as the
+deparser's test plan (``doc/testplan.rst``) describes. The target fails in any
+of these cases:
+
+* A run fails, or a run writes no data file.
+* The block is below 90 % of its lines or below 90 % of its branches.
+* A bin of a cover point below was never hit, or a cover point in the data is
+  missing from the table below, or the other way round.
+* An exclusion matches no point, or matches a point that was hit.
+
+Exclusions
+~~~~~~~~~~
+
+The parser's exclusions are in ``dv/parser/coverage/exclusions.txt``, in the
+format of the deparser's file. Each one gives the reason its code cannot run
+in a simulation build.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups of ``prs_coverage``
+(``dv/parser/top/prs_coverage.sv``), which ``tb_parser`` places once. The
+module watches the ports and a few registers and nets inside the parser by
+hierarchical name, and samples at the falling clock edge. Values taken from
+the PHV port are the ones the PHV sink checks against the model in the same
+handshake. Every bin must be hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Cover point
+     - Bins
+     - Sampled
+   * - ``cg_phv.cp_cause``
+     - The causes of a PHV: none, each of the six alone, WINDOW with SHORT,
+       ODD with each of NO_MATCH, DEPTH, WINDOW and SHORT, and UPSTREAM with
+       each of NO_MATCH, DEPTH and SHORT
+     - PHV handshake
+   * - ``cg_phv.cp_offset``
+     - P of 0, of 1 to 254 and of 255
+     - PHV handshake
+   * - ``cg_input.cp_beats``
+     - Packets of one, two, three and four beats, and longer than the window
+     - Input tlast beat
+   * - ``cg_input.cp_last_keep``
+     - A last beat with all lanes, with lanes 0 to n - 1 for n below 64, with
+       no lane and with a gap in its tkeep
+     - Input tlast beat
+   * - ``cg_turn.cp_turn``
+     - A window handed to stage 1 on an X turn and on a Y turn
+     - Hand-off
+   * - ``cg_turn.cp_gen``
+     - A packet that samples START.GEN of 0 and of 1
+     - Hand-off
+   * - ``cg_turn.x_turn_gen``
+     - ``cp_turn`` crossed with ``cp_gen``, 4 bins
+     - Hand-off
+   * - ``cg_stall.cp_phase``
+     - A stalled pipeline (``o_advance`` of the output buffer low) in phase 1,
+       where an X packet's PHV leaves extraction, and in phase 3, where a Y
+       packet's does. A stall can only begin in those phases and the phase
+       holds through it, so phases 0 and 2 have no bin
+     - Stalled cycle
+   * - ``cg_stall.cp_commit_held``
+     - A stall while a COMMIT's action waits to be written
+     - Stalled cycle
+   * - ``cg_commit.cp_cycle``
+     - A COMMIT that meets a lookup on its entry: the first access cycle is
+       the lookup's compare cycle, and the action is written in the lookup's
+       resolve cycle
+     - COMMIT write
+   * - ``cg_commit.cp_turn``
+     - The lookup that meets the COMMIT belongs to an X packet, and to a Y
+       packet
+     - COMMIT write
+   * - ``cg_commit.x_cycle_turn``
+     - ``cp_cycle`` crossed with ``cp_turn``, 4 bins
+     - COMMIT write
+   * - ``cg_wait.cp_command``
+     - A COMMIT access cycle and a READBACK access cycle with ``o_pready``
+       low because an earlier COMMIT's action is still pending
+     - APB access cycle
+   * - ``cg_parse.cp_lookups``
+     - Headers taken by a parse: none, one, 2 to 9 and ten
+     - Leaving stage 5
+   * - ``cg_parse.cp_overlap``
+     - Two extracted headers whose PHV bytes overlap
+     - Leaving stage 5
+   * - ``cg_parse.cp_past_phv``
+     - An extracted header that runs past PHV byte 223
+     - Leaving stage 5
+   * - ``cg_parse.cp_lookahead``
+     - A taken header of length zero
+     - Leaving stage 5
+   * - ``cg_parse.cp_marks``
+     - No L4 header, an L4 header without an IP header, and an L4 header
+       after an IPv4 and after an IPv6 header
+     - Leaving stage 5
+   * - ``cg_port.cp_input_stall``
+     - ``i_s_tvalid`` high with ``o_s_tready`` low
+     - Every cycle
+   * - ``cg_port.cp_output_held``
+     - ``o_m_tvalid`` high with ``i_m_tready`` low
+     - Every cycle
+   * - ``cg_port.cp_two_buffered``
+     - Both entries of the output buffer allocated while ``o_phv_valid`` is
+       high and ``i_phv_ready`` low
+     - Every cycle
+   * - ``cg_port.cp_enable_hold``
+     - A beat that waits on the input while CTRL.ENABLE is clear
+     - Every cycle
+   * - ``cg_port.cp_drain``
+     - STATUS.DRAIN set, a packet of the old generation waiting for or doing
+       lookups
+     - Every cycle
+   * - ``cg_port.cp_reset_busy``
+     - Reset asserted while a packet is in the block
+     - Every cycle
