@@ -164,6 +164,33 @@ APB input reaches an APB output. ``make synth`` fails when any path from an
 input port to an output port is found, other than the reset gating of the four
 handshakes.
 
+Layout
+------
+
+Each unit is laid out on its own (see the README), and its ports carry the
+budgets of ``syn/pnr/constraint.sdc``. The clock uncertainty of 80 ps for
+setup and 20 ps for hold is charged once per register-to-register path, at the
+flop that captures it. The outputs of a unit are therefore timed against the
+virtual clock, which carries no uncertainty, and the next unit's inputs are
+timed into its flops with it. Charging it at every unit boundary as well would
+take 80 ps from each unit along the ready chain (framer, merger, crossbar and
+packet pipeline), although the chain is one path of one cycle.
+
+Two units route globally without overflow and then leave thousands of
+violations after the first pass of detailed routing. The packet pipeline left
+21,776 at 45 % utilization and a placement density of 0.55, and 20,267 at
+35 % and 0.45, about 70 % of them on M2 and most of those end-of-line
+keep-out at the cell pins. Spreading the cells by a third changed the count by
+7 %, so placement density is not the cause. The crossbar at ``lanes4`` left
+54,014 at 25 % utilization. What the two units share is a large number of
+cells with many pins in a small area. The packet pipeline is 64 % flops by
+area (12,684 ``DFFHQx4``, each of the seven stage registers a block of
+abutting flops), and it has 7,551 ports one track apart. The crossbar's gather
+is 8,515 ``AO32x1`` cells out of about 30,000, at about 3,000 pins in each
+12 um square of the placed die. Where the violations lie was not measured,
+because no run reached the fifth pass or the end, where the router writes its
+report. The known-issues list says what was run.
+
 Changes from the original plan
 ------------------------------
 

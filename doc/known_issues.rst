@@ -12,34 +12,37 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
 
    * - Item
      - Reason
-   * - The clock uncertainty is not yet in the layout figures
-     - Both constraint files now set 80 ps of setup and 20 ps of hold
-       uncertainty. The layout figures in the README were measured before it.
-       The routed databases of the five laid-out units are not kept between
-       runs, so ``make pnr-sta`` could not time them again, and each needs a
-       new ``make pnr`` run with the current SDC. The packet pipeline had
-       15.3 ps of setup slack at WC after global routing without the
-       uncertainty, so it will need its budgets moved or its RTL changed
+   * - Four routed units have no layout with the clock uncertainty
+     - Both constraint files set 80 ps of setup and 20 ps of hold uncertainty,
+       and the unit SDC charges it at the flop that captures a path (see
+       Layout in ``doc/design.rst``). ``gdp_out_framer`` was laid out again
+       against it and passes. The routed databases of the merger, the
+       decoder, the tables and the updater are not kept between runs, so
+       ``make pnr-sta`` cannot time them again, and their rows in the README
+       still come from runs before the uncertainty. A new run of the merger
+       left 4,227 violations after its first detailed routing pass and was
+       stopped in its second pass, so it has no result
    * - No routed layout of the packet pipeline
-     - The release check of ``make pnr`` is not met for ``gdp_pkt_pipe``. The
-       first run had -75 ps of setup slack at WC after clock tree synthesis on
-       the stage tap outputs, because the SDC took its gated tree as 350 ps
-       deep against 483 ps, and was stopped. The second had -67.5 ps on
-       ``i_xbar_idle`` to ``o_idle``, because the SDC left 150 ps for about
-       220 ps of idle logic, and was killed for lack of memory in detailed
-       routing. The third, with the idle budgets split along the whole chain
-       and on the current RTL, reached global routing with 15.3 ps of setup
-       slack at WC and 15.9 ps of hold slack at BC, and the stage gate enable
-       904.8 ps and 334.2 ps (``make pnr-sta PNR_STAGE=grt``). Its detailed
-       routing could start only after the updater's, because the machine
-       holds one detailed routing (16.4 GB for this unit) at a time. Its
-       first pass took 27 minutes and left 21,776 violations, and it was
-       stopped in the second pass when work ended. A fourth run on the same
-       RTL and SDC was again clean through global routing. Its first detailed routing pass took 43 minutes and
-       15.7 GB and again left 21,776 violations. It was stopped 20 minutes
-       into the second pass, at 16,966 violations, because the CI run needed
-       the memory. Routed timing, hold and the DRC count of this
-       unit are not measured
+     - The release check of ``make pnr`` is not met for ``gdp_pkt_pipe``. Five
+       runs were made. The first had -75 ps of setup slack at WC after clock
+       tree synthesis, because the SDC took the gated tree as 350 ps deep
+       against 483 ps. The second had -67.5 ps on ``i_xbar_idle`` to
+       ``o_idle``, because the SDC left 150 ps for about 220 ps of idle logic,
+       and ran out of memory in detailed routing. The third and fourth, with
+       the idle budgets split along the whole chain and the current RTL at
+       45 % utilization, were clean through global routing and left 21,776
+       violations after the first detailed routing pass. Both were stopped in
+       the second pass, at 16,966 violations in the fourth. The fifth, on the
+       current RTL and SDC with the uncertainty at 35 % utilization and a
+       density of 0.45, reached global routing with 32.4 ps of setup slack at
+       WC and 0.4 ps of hold slack at BC, and the stage gate enable at
+       822.3 ps and 338.0 ps (``make pnr-sta PNR_STAGE=grt``). Its first
+       detailed routing pass took 33 minutes and 17.7 GB and left 20,267
+       violations, 14,734 of them on M2 (8,295 end-of-line keep-out). It was
+       stopped 30 % into the second pass, at 15,842 violations, to free the
+       machine for the rest of the release work. The cause is not known, and
+       placement density is ruled out (see Layout in ``doc/design.rst``).
+       Routed timing, hold and the DRC count of this unit are not measured
    * - No routed layout of the crossbar
      - The release check of ``make pnr`` is not met for ``gdp_hdr_xbar``. At
        ``UNIT_SIZE=lanes8`` and 40 % utilization, global routing was still
@@ -47,12 +50,17 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        and 25 % utilization, global routing ended without overflow, with
        121.0 ps of setup slack at WC, 37.3 ps of hold slack at BC and the X1
        and X2 gate enables at 1,351.7 ps and 247.3 ps (``make pnr-sta
-       PNR_STAGE=grt``). Its first detailed routing pass took 68 minutes and
-       15.3 GB and left 54,014 violations, 33,759 of them on M2 (20,604
-       end-of-line keep-out, 6,005 shorts). The run was stopped there to free
-       the machine. These two runs are the crossbar's two attempts, so this
-       miss is listed rather than tried again. The violations were counted by
-       layer and type only, and where they lie in the die was not looked at
+       PNR_STAGE=grt``, SDC before the uncertainty). Its first detailed
+       routing pass took 68 minutes and 15.3 GB and left 54,014 violations,
+       33,759 of them on M2 (20,604 end-of-line keep-out, 6,005 shorts), and
+       was stopped there. The report of that run was not kept. A new run at
+       ``lanes4`` was placed: the cells sit at 30 to 38 % of each 12 um square
+       of the die with about 3,000 pins each, and ``AO32x1`` is 8,515 of
+       about 30,000 cells. That run was stopped in global routing, and a run
+       at ``UNIT_SIZE=lanes1`` with one detailed routing pass in synthesis,
+       because the packet pipeline's detailed routing needed the memory. So
+       no violation report was binned, the cause was not found and no fix was
+       tried. These are the crossbar's attempts, and the miss stays listed
    * - The merger data proof is bounded
      - ``merger_data`` reaches depth 7 in ``make formal``, while
        ``merger_count`` and ``merger_progress`` are k-inductions. A k-induction

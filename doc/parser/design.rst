@@ -128,6 +128,20 @@ Compare cycle: the four key bytes are the window bytes at position + offset k,
 zero at or past 256. The key goes to the TCAM port (``o_key``), and the stage
 keeps the four key bytes for the resolve cycle.
 
+The upper two bits of the position pick a 128-byte region of the window once
+for all four key bytes, with bytes past 255 as zero. Each key byte then picks
+its byte from the region by the low six position bits plus its offset, two
+index bits per level, low bits first, because they settle first. Each level is
+a one-hot four-way AND-OR. The flow maps a tree of two-input muxes to about
+two cells per mux, and the four-way levels took a stage from 4,024 to
+3,246 um2 in a synthesis of the stage alone.
+
+In the resolve cycle the action's key byte and length mode give the variable
+length, and position, variable length and constant are summed with one
+carry-save step and one adder into the header end, which the window and packet
+checks compare. States X and Y are written in alternate cycles, so they share
+one next-state value.
+
 Resolve cycle, for a packet that is valid and not done: with ``i_hit`` low the
 parse ends with NO_MATCH. Otherwise the length comes from the action and the
 kept key bytes, the WINDOW and SHORT checks run on position + length, and a
@@ -159,6 +173,13 @@ from the cycle after the request until the action is written, and the
 register file issues no commit and no readback while it is high.
 ``o_read_entry`` is the entry ``i_read_idx`` selects. Reset clears the valid
 bits only. Values, masks and actions sit behind one clock gate per entry.
+
+Each ternary bit is split once, for all five ports, into a bit that rejects a
+key bit of one (value and mask set) and a bit that rejects a key bit of zero
+(mask set, value clear), so a port's mismatch per bit is one AND-OR gate on
+the key bit and its inverse. The lowest match comes from a sparse prefix OR of
+six levels, whose top also gives ``o_hit``. READBACK reads the stored value
+and mask through a one-hot select, so it returns what was written.
 
 Extraction
 ~~~~~~~~~~
@@ -193,6 +214,12 @@ higher lanes win over lower ones within a step, so a header taken later
 always lands over an earlier one. A lane rotates E by the header's start less
 its base (modulo 256) and masks PHV bytes base to base + len - 1, dropping
 bytes at or past 224.
+
+The rotation is four levels, one per two-bit digit of the distance (steps of
+64, 16, 4 and 1 bytes), each a one-hot four-way AND-OR. The lowest digit is
+merged with the write mask, so a lane's last level takes one of four bytes or
+none for each PHV byte. Each level keeps only the bytes that the levels after
+it can still bring into PHV bytes 0 to 223.
 
 ``o_info`` holds the finished packet's bitmap, P (its position), program,
 error program and causes, and stays valid with ``o_phv_valid``.

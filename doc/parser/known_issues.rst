@@ -12,22 +12,36 @@ Each has its reason.
    * - Item
      - Reason
    * - Cell area misses its target
-     - ``make synth BLOCK=parser`` gives 71,166 um2 against the target of
-       45,000 um2, and the target stays. Every unit but the register file is
-       over its plan row: extraction 27,543 against 10,500, the stages 20,752
-       against 14,500, the TCAM 14,417 against 10,500, checksum 3,258 against
-       2,000, ingress 3,098 against 2,000 (its second window buffer is not in
-       the plan) and the output buffer 1,778 against 1,200. This was the first
-       synthesis of the parser, and no area change has been tried. Options
-       not yet tried are fewer extraction lanes over more cycles (the plan's
-       fallback, which costs latency that the 28-cycle target leaves only one
-       cycle of), rotators that shift by the header start only once per
-       packet, a TCAM that stores the masked value so that its compare needs
-       one gate less per bit, and a key select that shares its first levels
-       between the two turns of a stage
+     - ``make synth BLOCK=parser`` gives 66,125 um2 against the target of
+       45,000 um2, and the target stays. The first synthesis gave 71,166 um2.
+       Three changes since then cut the stages from 20,752 to 16,172 um2, the
+       TCAM from 14,417 to 13,422 um2 and the area of every flop by a fifth.
+       Extraction grew from 27,543 to 28,626 um2 against its row of 10,500 um2,
+       because its rotator, rewritten in one-hot four-way levels after a trial
+       at one bit a byte showed 8 % less area, came out larger at full size.
+       The two-input levels have not been put back and measured again. The flow
+       maps a two-input mux to about two cells (0.24 um2 of logic in a rotator
+       with registered selects, against 0.131 um2 for one AO22), and the five
+       lanes hold about 76,000 such muxes, so at that mapping the rotators
+       alone need about 18,000 um2. Options not yet tried: fewer extraction
+       lanes over more cycles (the plan's fallback, which costs latency that
+       the 28-cycle target leaves only one cycle of), selects registered a
+       cycle early for the two steps whose headers are known a cycle ahead, and
+       the TCAM storing its two care bits in place of value and mask (which
+       changes what READBACK returns for value bits outside the mask)
    * - No layout of the parser
      - ``make pnr`` has no configuration for the parser's units yet, so no
        routed timing, hold or DRC figure exists for it
+   * - The top-level tests have not run on the netlist
+     - ``make gls BLOCK=parser GLS_CHECKS=top`` builds ``tb_parser`` on the
+       netlist in Verilator and runs the smoke and known-answer tests. It needs
+       about 7 GB and an hour, and it has not been run. The Icarus reset and
+       traffic checks run on the netlist (see the README)
+   * - The generation drain bit has no proof
+     - ``make formal BLOCK=parser`` proves the output buffer, the ingress
+       packet path and the COMMIT and READBACK waits. STATUS.DRAIN depends on
+       every stage's generation bit, and a proof of it would need the stages in
+       the harness. It is checked in simulation only (``parser/top/gen_change``)
    * - A 32-beat packet buffer stalls the parser's input at wire pacing
      - Joined to the deparser through a 32-beat buffer, 9,216-byte frames at
        100GbE wire pacing stall the parser's input for 6 cycles each, 24 in

@@ -1,7 +1,8 @@
 # Packet pipeline layout settings
 
-# Spread the cells, because at 45 % and a density of 0.55 the first detailed routing pass left
-# 21,776 violations, most of them end-of-line keep-out on M2 at the cell pins
+# Spread the cells for pin access on M2
+# Going from 45 % and a density of 0.55 to these values cut the violations after the first
+# detailed routing pass by 7 % only, so density is not the cause (see Layout in doc/design.rst).
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.45
 

@@ -47,6 +47,24 @@ The specification is `doc/interface.rst`. The design is described in
 plan review in `doc/design_review.rst` and the open items in
 `doc/known_issues.rst`.
 
+## Release 1.0
+
+This is release 1.0 of the deparser. Its ID register reads 0x4744_0100, block
+code 0x4744 with major version 1 and minor version 0, as `doc/interface.rst`
+describes. The release contains the six units of the diagram, the register
+header, the specification and design documents, the testbenches with their
+reference model, scapy and tshark checks, the proofs, the planted faults, and
+the synthesis and layout configuration. The parser below is a separate block
+in the same repository and is not part of this release.
+
+Every figure in this README stands beside its target and the make target that
+measured it. Two release checks are not met, and `doc/known_issues.rst` gives
+each with its reason:
+
+- `make pnr` has no routed result for the packet pipeline and the crossbar.
+- The merger, decoder, tables and updater were laid out before the clock
+  uncertainty was added, and they have not been laid out again against it.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -126,38 +144,45 @@ at full size:
   technology mapping, the longest path of each stage has the same number of
   gate levels at both sizes (83, 30, 20, 28 and 27).
 
-Cells are counted after layout without fill and tap cells, and the area is the
-placed design area. Each row is one run of the `make pnr` command in its first
-column. The updater ran on the current RTL, and the other four on the RTL
-before the width names and concurrent invariant checks, which Yosys proved
-equivalent to the current RTL:
+The SDC charges the clock uncertainty (80 ps setup, 20 ps hold) once per
+path, at the flop that captures it, so a unit's outputs are timed without it
+and the next unit's inputs into their flops with it (see Layout in
+`doc/design.rst`). Cells are counted after layout without fill and tap cells,
+and the area is the placed design area. Each row is one run of the `make pnr`
+command in its first column, and the target of every column is the release
+check above: no negative setup slack at WC, no negative hold slack at BC and
+no DRC violation. The framer's row is from a run on the current RTL and SDC.
+The other four rows come from runs before the clock uncertainty (the updater
+on the current RTL, the others on the RTL before the width names and
+concurrent invariant checks, which Yosys proved equivalent to it), and they
+are not yet repeated, as `doc/known_issues.rst` lists:
 
 | Unit, size | Cells | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Clock gate enables, setup WC / hold BC (ps) | DRC |
 |---|---|---|---|---|---|---|
-| `make pnr UNIT=gdp_payload_merger` | 14,153 | 1,850 | 89.7 | 22.2 | 1,256.7 / 201.2 | 0 |
-| `make pnr UNIT=gdp_valid_decoder` | 16,686 | 2,797 | 97.7 | 21.7 | 948.6 / 361.6 | 0 |
-| `make pnr UNIT=gdp_out_framer` | 3,802 | 647 | 65.3 | 54.1 | 540.7 / 147.0 | 0 |
-| `make pnr UNIT=gdp_pnr_tables` (16 tiles as macros) | 13,796 | 3,482 | 38.1 | 3.5 | no clock gate | 0 |
-| `make pnr UNIT=gdp_field_updater UNIT_SIZE=ip4sums0` | 39,012 | 4,287 | 214.1 | 25.3 | 902.0 / 408.6 | 0 |
+| `make pnr UNIT=gdp_out_framer`, current SDC | 3,803 | 648 | 65.2 | 34.1 | 461.1 / 127.5 | 0 |
+| `make pnr UNIT=gdp_payload_merger`, SDC without the uncertainty | 14,153 | 1,850 | 89.7 | 22.2 | 1,256.7 / 201.2 | 0 |
+| `make pnr UNIT=gdp_valid_decoder`, SDC without the uncertainty | 16,686 | 2,797 | 97.7 | 21.7 | 948.6 / 361.6 | 0 |
+| `make pnr UNIT=gdp_pnr_tables` (16 tiles as macros), SDC without the uncertainty | 13,796 | 3,482 | 38.1 | 3.5 | no clock gate | 0 |
+| `make pnr UNIT=gdp_field_updater UNIT_SIZE=ip4sums0`, SDC without the uncertainty | 39,012 | 4,287 | 214.1 | 25.3 | 902.0 / 408.6 | 0 |
 
 The worst setup path of each unit ends at a port, against the budget that the
-SDC gives it (the merger's `o_hdr_ready`, the decoder's `o_emitted_p2`, the
-framer's `o_beat_ready`, the program word `o_prog` of the tables). The block's
-area figure stays the one from `make synth`.
+SDC gives it (the framer's `o_beat_ready`, the merger's
+`o_hdr_ready`, the decoder's `o_emitted_p2`, the program word `o_prog` of the
+tables). The block's area figure stays the one from `make synth`.
 
 Two units have no routed result, and the release check of `make pnr` is not
 met for them. Each ran through global routing, and the table gives its timing
 there, with wires estimated from the global routes, as
-`make pnr-sta PNR_STAGE=grt` reports it against the current SDC:
+`make pnr-sta PNR_STAGE=grt` reports it:
 
 | Unit, size | Cells after synthesis | Setup slack WC (ps) | Hold slack BC (ps) | Clock gate enables, setup WC / hold BC (ps) | Detailed routing |
 |---|---|---|---|---|---|
-| `gdp_pkt_pipe` | 40,934 | 15.3 | 15.9 | 904.8 / 334.2 | 21,776 violations after the first pass, stopped in the second |
-| `gdp_hdr_xbar`, `lanes4` | 29,930 | 121.0 | 37.3 | 1,351.7 / 247.3 | stopped with 54,014 violations after the first pass |
+| `gdp_pkt_pipe`, 35 % utilization, current RTL and SDC | 40,934 | 32.4 | 0.4 | 822.3 / 338.0 | 20,267 violations after the first pass, 15,842 when stopped in the second |
+| `gdp_hdr_xbar`, `lanes4`, SDC without the uncertainty | 29,930 | 121.0 | 37.3 | 1,351.7 / 247.3 | stopped with 54,014 violations after the first pass |
 
-`gdp_pkt_pipe` ran on the current RTL, and the crossbar on the RTL before the
-width names, which Yosys proved equivalent. The reasons and the earlier runs
-are in `doc/known_issues.rst`.
+The crossbar ran on the RTL before the width names, which Yosys proved
+equivalent. The reasons, the earlier runs and what is known of the cause are
+in `doc/known_issues.rst` and in Layout in `doc/design.rst`.
 
 `make pnr-sta UNIT=<unit> UNIT_SIZE=<size>` times a unit that is already laid
 out against the current `syn/pnr/constraint.sdc`, at both corners, without
@@ -260,7 +285,8 @@ Features:
 - Graph changes under traffic through the generation bit and the drain bit
   STATUS.DRAIN, and entry commits that every lookup sees whole.
 
-The design notes are `doc/parser/design.rst`, the plan review is
+The design notes are `doc/parser/design.rst`, the tests and cover points are
+in `doc/parser/testplan.rst`, the plan review is
 `doc/parser/design_review.rst`, and the open items are in
 `doc/parser/known_issues.rst`.
 
@@ -271,35 +297,71 @@ The design notes are `doc/parser/design.rst`, the plan review is
 | Latency, last window beat to PHV valid, idle block | fixed, at most 28 cycles | 27 cycles for both turns | `make test` (`parser/top/latency`) |
 | Input stalls at 100GbE wire pacing, 64 to 9,216 bytes | none | none in 238 frames at the top, and none for every length from 64 to 300 bytes and 9,216 bytes at the ingress | `make test` (`parser/top/wire_pace`, `parser/unit/ingress`) |
 | Single-beat burst | one every two cycles | six in consecutive cycles while the buffers fill, then one every two cycles | `make test` (`parser/top/burst`) |
-| Parser tests | pass | 47 runs (38 top-level, 9 unit) | `make test BLOCK=parser` |
+| Parser tests | pass | 49 runs (40 top-level, 9 unit) | `make test BLOCK=parser` |
 | Joined parser and deparser tests | pass | 11 runs, and the 32-beat full-rate run fails as listed | `make test BLOCK=joined` |
-| Cell area | under 45,000 um2 | 71,166 um2, misses (see below) | `make synth BLOCK=parser` |
-| Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,129 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,309 ps register to register | `make synth BLOCK=parser` |
-| Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,716 ps arrival, 1,309 ps slack | `make synth BLOCK=parser` |
-| Lookup resolve cycle, TCAM port register to the stage state | within the cycle | 1,681 ps arrival, 1,356 ps slack | `make synth BLOCK=parser` |
+| Cell area | under 45,000 um2 | 66,125 um2, misses (see below) | `make synth BLOCK=parser` |
+| Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,000 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,423 ps register to register | `make synth BLOCK=parser` |
+| Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,594 ps arrival, 1,423 ps slack | `make synth BLOCK=parser` |
+| Lookup resolve cycle, TCAM port register to the stage state | within the cycle | 1,540 ps arrival, 1,475 ps slack | `make synth BLOCK=parser` |
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth BLOCK=parser` |
-| Planted faults | 30, at most 2 waived | 29 killed, 1 waived as equivalent (`dv/mutants/parser_mutants.tsv`) | `make mutants BLOCK=parser` |
+| RTL lines and branches hit | 90 % each | 731 of 731 lines, 247 of 247 branches, 3 constant functions and 1 constant branch excluded | `make coverage BLOCK=parser` |
+| Cover points of the test plan (`doc/parser/testplan.rst`) | every bin hit | 24 of 24 points, every bin | `make coverage BLOCK=parser` |
+| Proofs and covers | pass, each with its depth | 9 of 9: the output buffer and the ingress packet path in order, unchanged and unduplicated (k-induction depth 3), a beat leaving within 5 ready cycles (pdr), the COMMIT and READBACK waits (pdr), no input-to-output path but the reset (structural), and three covers | `make formal BLOCK=parser` |
+| Planted faults | 30, at most 2 waived | 29 killed, 1 waived as equivalent (`dv/mutants/parser_mutants.tsv`, six rows drawn again after the area changes removed their lines) | `make mutants BLOCK=parser` |
 
-Area by unit from `make synth BLOCK=parser`, against the plan's budget rows.
-The parser misses its area target by 26,166 um2. Extraction alone is 17,043
-um2 over its row, because each of its five lanes is a 256-byte rotator of
-eight levels. The known-issues list gives the options that were not tried.
+Area by unit from `make synth BLOCK=parser`, against the plan's budget rows,
+now and in the first synthesis. The parser misses its area target by
+21,125 um2. Since the first synthesis, the flops map to `DFFHQNx1` instead of
+`DFFHQx4` (a fifth less area per flop), the stage picks its key bytes from one
+128-byte region in one-hot four-way levels, and the TCAM compares against
+split care bits. Extraction grew, because its rotator, rewritten in four-way
+levels after a trial at one bit a byte showed 8 % less area, measured 4 %
+larger at full size. Extraction alone is 18,126 um2 over its row. The
+known-issues list gives the options that were not tried.
 
-| Unit | Area (um2) | Budget (um2) |
-|---|---|---|
-| `gdp_prs_stage`, five, with two window copies each | 20,752 | 14,500 |
-| `gdp_prs_tcam`, 64 entries and five lookup ports | 14,417 | 10,500 |
-| `gdp_prs_extract`, five lanes, its window and the PHV register | 27,543 | 10,500 |
-| `gdp_prs_csum` | 3,258 | 2,000 |
-| `gdp_prs_ingress`, two window buffers | 3,098 | 2,000 |
-| `gdp_prs_out` | 1,778 | 1,200 |
-| `gdp_prs_apb_regs` | 321 | 1,200 |
-| Margin | | 3,100 |
-| Block | 71,166 | 45,000 |
+| Unit | Now (um2) | First synthesis (um2) | Budget (um2) |
+|---|---|---|---|
+| `gdp_prs_stage`, five, with two window copies each | 16,172 | 20,752 | 14,500 |
+| `gdp_prs_tcam`, 64 entries and five lookup ports | 13,422 | 14,417 | 10,500 |
+| `gdp_prs_extract`, five lanes, its window and the PHV register | 28,626 | 27,543 | 10,500 |
+| `gdp_prs_csum` | 3,249 | 3,258 | 2,000 |
+| `gdp_prs_ingress`, two window buffers | 2,781 | 3,098 | 2,000 |
+| `gdp_prs_out` | 1,560 | 1,778 | 1,200 |
+| `gdp_prs_apb_regs` | 316 | 321 | 1,200 |
+| Margin | | | 3,100 |
+| Block | 66,125 | 71,166 | 45,000 |
 
 Timing before placement uses ideal clocks and no wire load, and every unit
-has over 1.1 ns of slack there. The parser has not been laid out.
+has over 0.9 ns of slack there. The parser has not been laid out.
 
+`make gls BLOCK=parser` runs the same kind of checks on the parser's netlist
+from `make synth BLOCK=parser`, with `dv/gls/prs_gls_reset.sv` and
+`dv/gls/prs_gls_traffic.sv`. The reset check holds reset for 4 cycles from X
+with the data inputs at zero, starts an APB read of ID in the first cycle after
+reset, and checks that `o_s_tready`, `o_m_tvalid`, `o_m_tlast`, `o_m_tuser`,
+`o_phv_valid`, `o_phv_error`, `o_phv_cause`, `o_pready` and `o_pslverr` are
+known in each of the 64 cycles after it. The traffic check loads a graph of
+four entries (Ethernet, IPv4 with IHL 5 and protocol 17, UDP, and an 0x88B5
+frame) and sends four packets back to back while the PHV port is stalled for
+60 cycles. It compares each PHV and its metadata, the packet output, the
+counters and ERR_STATUS with values worked out from the specification, and
+requires every control output known in every cycle. Icarus 13 cannot compile
+the reference model, so the expected values are written into the testbench,
+and the model gives the same values under Verilator. The two Icarus parts take
+about 10 minutes and up to 6 GB.
+
+| Parser gate-level check | Netlist | Result | Make target |
+|---|---|---|---|
+| Control outputs known after a reset from X, data inputs at zero, and the ID read | current | 595 of 595 checks | `make gls BLOCK=parser GLS_CHECKS=reset` |
+| Traffic from X, four packets | current | 52 of 52 checks, no unknown output in 282 checked cycles | `make gls BLOCK=parser GLS_CHECKS=traffic` |
+| Control outputs known after a reset from X | earlier | 339 of 595, `o_m_tlast`, `o_m_tuser`, `o_phv_error` and `o_phv_cause` unknown in all 64 cycles | `make gls BLOCK=parser GLS_CHECKS=reset` |
+| Smoke and known-answer tests on the netlist | | not run | `make gls BLOCK=parser GLS_CHECKS=top` |
+
+The earlier netlist is the parser's first synthesis, before the packet output
+held `o_m_tlast` and `o_m_tuser` low without a beat and the PHV port held the
+error flag and causes low without a PHV. Its traffic check compared every
+value correctly but found the same four outputs unknown until the first beat
+and the first PHV.
 ## Building and testing
 
 The test command is:
@@ -308,23 +370,23 @@ The test command is:
 make test
 ```
 
-It builds the unit and top-level testbenches of both blocks with Verilator
-and runs every test in `dv/unit` and `dv/top/tests.txt` (deparser),
+It builds the unit and top-level testbenches of both blocks with Verilator and
+runs every test in `dv/unit` and `dv/top/tests.txt` (deparser),
 `dv/parser/unit` and `dv/parser/top/tests.txt` (parser) and
 `dv/joined/top/tests.txt` (the two blocks joined), including the scapy and
 tshark checks. `BLOCK=deparser`, `BLOCK=parser` or `BLOCK=joined` runs one
-set, and `BLOCK` also picks the block of `make lint`, `make elab`,
-`make synth` and `make mutants`. The other targets are `make lint` (Verilator
-`-Wall` and slang on the simulation and asap7 builds), `make elab` (Yosys
-elaboration with latch, loop and driver checks), `make coverage` (the same
-tests on coverage builds, with the 90 % limits and the cover points),
-`make formal` (the SymbiYosys proofs), `make mutants` (the planted faults) and
-`make synth` (the OpenROAD flow's synthesis on asap7). `.ci/run` installs
-tshark and scapy and runs lint, elab, test and mutants for both blocks, the
-joined tests, and coverage and formal for the deparser.
+set, and `BLOCK` also picks the block of `make lint`, `make elab`, `make
+coverage`, `make formal`, `make gls`, `make synth` and `make mutants`. The
+other targets are `make lint` (Verilator `-Wall` and slang on the simulation
+and asap7 builds), `make elab` (Yosys elaboration with latch, loop and driver
+checks), `make coverage` (the same tests on coverage builds, with the 90 %
+limits and the cover points), `make formal` (the SymbiYosys proofs), `make
+mutants` (the planted faults) and `make synth` (the OpenROAD flow's synthesis
+on asap7). `.ci/run` installs tshark and scapy and runs lint, elab, test,
+coverage, formal and mutants for both blocks, and the joined tests.
 `make pnr` and `make gls` stay outside CI. A run of `.ci/run` on a fresh
-clone with an empty HOME took 3,121 s on the 8-core development machine, with
-the deparser's synthesis running beside it.
+clone with an empty HOME took 4,007 s on the 8-core development machine, with
+the parser's synthesis and two unit layouts running beside it.
 
 You need Verilator 5.052 with `verilator_coverage`, slang, Yosys with
 `read_slang`, SymbiYosys with bitwuzla and yosys-abc, Python 3 with scapy
