@@ -1,0 +1,157 @@
+Gerlach-DPRS match-action stage design
+======================================
+
+The stage is a pipeline of slots. A slot is admitted at most every two
+cycles and moves one cycle position forward in every cycle in which the
+pipeline advances. The ingress keeps the state of every slot in flight as a
+vector ``slot[0:8]`` of ``slot_t`` (valid, kind, bank, apply), where
+``slot[c]`` describes the slot that is in cycle c of its life. Every unit
+reads that vector and does its work for a slot when the slot is at its cycle.
+
+.. code-block:: text
+
+   APB --> gdp_ma_apb_regs (banks, staging, counters)
+                |  cfg[2], commands
+                v
+   PHV --> gdp_ma_ingress --- slot[0:8], PHV copies ---------------------+
+             | c1 PHV                                                    |
+             v                                                           |
+           gdp_ma_key --c3 rows, match key--> gdp_ma_match --c5 action-->|
+             | c3 register hashes                                        v
+             +-----------------------------> gdp_ma_salu <--c6-- gdp_ma_action
+                                                  | c8 outputs     | c8 PHV
+                                                  +--------------->+--> gdp_ma_out --> PHV
+
+Cycle schedule
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Cycle
+     - Unit
+     - Work
+   * - 0
+     - ingress
+     - The slot's PHV is at the head of the input skid. Gateway against the
+       slot's bank, ``apply`` set in ``slot[0]``. CNT_IN, CNT_BYPASS and
+       INPUT_ERROR events
+   * - 1
+     - key
+     - Four container selects from the skid head (``o_key_phv``), both masks,
+       registered
+   * - 2
+     - key
+     - Two CRC-8 row hashes and two CRC-9 register hashes, registered
+   * - 3
+     - match
+     - Both ways read at the row hashes, the bank's valid bits selected and
+       registered
+   * - 4
+     - match
+     - Compare with the match key, way priority, default action, registered.
+       Hit, miss and DUP_HIT events
+   * - 5
+     - action
+     - Action word of ``{bank, action}`` read, its valid bit registered
+   * - 6
+     - action, salu
+     - Action word out of the RAM. NO_ACTION event. Source A and operand
+       container selects from ``o_sel_phv``, destination byte masks. Array
+       index by hash or action data, array read
+   * - 7
+     - salu
+     - Word out of the RAM or forwarded, condition, update, output select,
+       registered
+   * - 8
+     - salu, action
+     - Write back. Four ALU operations and the metadata operations applied
+       to ``o_carry_phv``, and the result pushed into the output buffer
+   * - 9
+     - out
+     - ``o_phv_valid`` set
+
+A register loaded as a slot moves from cycle c to c + 1 holds its value for
+cycles c + 1 and c + 2, because the next slot reaches c + 1 two cycles later
+at the earliest. Each unit output below is valid in the cycles named and
+nowhere else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Signal
+     - Valid in
+     - From
+   * - ``o_key_phv``
+     - 0, 1
+     - ingress, the skid head
+   * - ``o_match_key``, ``o_reg_hash``
+     - 3, 4
+     - key
+   * - ``o_row_hash``
+     - 3
+     - key
+   * - ``o_action``, ``o_action_data``
+     - 5, 6
+     - match
+   * - ``o_sel_phv``
+     - 6, 7
+     - ingress
+   * - ``o_instr``, ``o_instr_apply``
+     - 6
+     - action, from the RAM or its hold register
+   * - ``o_salu_out``
+     - 8
+     - salu
+   * - ``o_carry_phv``, ``o_carry_meta``
+     - 8
+     - ingress
+   * - ``o_out_valid``, ``o_out_phv``, ``o_out_meta``
+     - 8
+     - action, pushed when ``advance`` is high
+
+Flow control
+------------
+
+``gdp_ma_out`` drives ``advance`` from its occupancy register: it is low in a
+cycle that begins with two PHVs in the buffer. Every slot register, PHV copy,
+RAM read and write back is enabled by it, so a stall freezes the pipeline
+whole. A RAM read is issued only in a cycle in which its slot advances out of
+the read cycle. Its data is taken from the RAM in the next cycle and copied
+into a hold register then, so a slot that stalls in the cycle after its read
+uses the hold register from the second cycle on. ``o_instr`` is built that way
+from the action RAM.
+
+Only PHV slots push into the output buffer. Register access slots end at
+cycle 8.
+
+Forwarding
+----------
+
+A slot writes its array word back in the cycle in which it advances out of
+cycle 8. The next slot can read the same word in that same cycle, while it
+advances out of cycle 6. The salu compares the two indices in that cycle. On a
+match it does not issue the read, which would collide with the write on the
+RAM, and it marks the slot to take the word from the result register in
+cycle 7, where the earlier slot's result still sits. A slot three or more
+cycles behind reads after the write and needs nothing.
+
+APB requests
+------------
+
+Row COMMIT and READBACK and action READBACK use a request level from the
+register file. The match or action unit takes it in the first cycle in which no
+slot reads its RAM and pulses its done signal in that cycle. A COMMIT writes
+in that cycle. A READBACK issues its read then, and the entry appears on the
+read data outputs in the next cycle, where the register file loads the
+staging registers. The register file drops the request after the done pulse
+and raises ``o_pready`` in the cycle after the write or the load. Action
+COMMIT is a single pulse, because the shadow bank is never read by a slot
+while DRAIN is clear.
+
+A register access is held in ``o_ra_req`` while ``o_ra_busy`` is set. The
+ingress issues its slot once and remembers that until ``o_ra_busy`` falls. The
+salu pulses ``o_ra_done`` with the read data as the slot advances out of cycle
+7.
