@@ -44,7 +44,7 @@ ready 70 % of the time.
 Match-action model
 ------------------
 
-``gdp_ma_model`` lives in ``dv/top/gdp_ma_pkg.sv``. Its constructor fills
+``gdp_ma_model`` lives in ``dv/top/gdp_tb_ma_pkg.sv``. Its constructor fills
 ``progs[16]`` with the emit programs below, and ``build(pkt, action)`` returns a
 ``gdp_txn`` holding the PHV, the bitmap, the program number, the metadata and
 the original packet. The testbench loads ``progs`` over APB before it sends the

@@ -34,7 +34,7 @@ ICARUS_CHECKS = [
 ]
 TB_FILES = [
     "dv/top/gdp_tb_types_pkg.sv",
-    "dv/top/gdp_ma_pkg.sv",
+    "dv/top/gdp_tb_ma_pkg.sv",
     "dv/top/gdp_tb_pkg.sv",
     "dv/top/tb_top.sv",
 ]

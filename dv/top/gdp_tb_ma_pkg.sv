@@ -1,6 +1,6 @@
 // Match-action pipeline model
 
-package gdp_ma_pkg;
+package gdp_tb_ma_pkg;
   import gdp_tb_types_pkg::*;
 
   // Header instances, one validity bit each

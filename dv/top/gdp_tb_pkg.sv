@@ -40,7 +40,7 @@ endinterface
 
 package gdp_tb_pkg;
   import gdp_tb_types_pkg::*;
-  import gdp_ma_pkg::*;
+  import gdp_tb_ma_pkg::*;
 
   typedef byte unsigned bytes_t[$];
 

@@ -20,7 +20,7 @@ dv/sva/gdp_prog_table_sva.sv
 dv/sva/gdp_merger_framer_track.sv
 dv/sva/gdp_merger_framer_sva.sv
 dv/top/gdp_tb_types_pkg.sv
-dv/top/gdp_ma_pkg.sv
+dv/top/gdp_tb_ma_pkg.sv
 dv/top/gdp_tb_pkg.sv
 dv/parser/top/prs_model_pkg.sv
 dv/parser/top/prs_tb_pkg.sv
