@@ -63,8 +63,8 @@ package gdp_ma_pkg;
 
   // Admission slot contents
   typedef enum logic [1:0] {
-    SLOT_PHV      = 2'd0,
-    SLOT_REG_READ = 2'd1,
+    SLOT_PHV       = 2'd0,
+    SLOT_REG_READ  = 2'd1,
     SLOT_REG_WRITE = 2'd2
   } slot_kind_e;
 

@@ -1,7 +1,14 @@
 // Gerlach-DPRS match-action stage top level
 
 module gdp_ma_top
-  import gdp_pkg::*;
+  import gdp_pkg::PHV_W;
+  import gdp_pkg::NUM_INSTANCES;
+  import gdp_pkg::PROG_IDX_W;
+  import gdp_pkg::OFFSET_W;
+  import gdp_pkg::CSUM_W;
+  import gdp_pkg::APB_ADDR_W;
+  import gdp_pkg::APB_DATA_W;
+  import gdp_pkg::NUM_BANKS;
   import gdp_ma_pkg::*;
 (
     input logic i_clk,
@@ -44,77 +51,77 @@ module gdp_ma_top
 );
 
   // Register file outputs
-  logic                                                  enable;
-  logic                                                  active_bank;
-  ma_cfg_t      [ NUM_BANKS-1:0]                         cfg;
-  logic                                                  clear;
-  logic                                                  clearing;
+  logic                                              enable;
+  logic                                              active_bank;
+  ma_cfg_t      [    NUM_BANKS-1:0]                  cfg;
+  logic                                              clear;
+  logic                                              clearing;
 
   // Action table access
-  logic                                                  act_commit;
-  logic         [ACTION_ADDR_W-1:0]                      act_addr;
-  action_word_t                                          act_word;
-  logic                                                  act_valid;
-  logic                                                  act_read_req;
-  logic                                                  act_read_done;
-  action_word_t                                          act_rd_word;
-  logic                                                  act_rd_valid;
+  logic                                              act_commit;
+  logic         [ACTION_ADDR_W-1:0]                  act_addr;
+  action_word_t                                      act_word;
+  logic                                              act_valid;
+  logic                                              act_read_req;
+  logic                                              act_read_done;
+  action_word_t                                      act_rd_word;
+  logic                                              act_rd_valid;
 
   // Row access
-  logic                                                  row_req;
-  logic                                                  row_readback;
-  logic                                                  row_way;
-  logic         [    ROW_IDX_W-1:0]                      row_index;
-  row_t                                                  row_entry;
-  logic         [    NUM_BANKS-1:0]                      row_valid;
-  logic                                                  row_done;
-  row_t                                                  row_rd_entry;
-  logic         [    NUM_BANKS-1:0]                      row_rd_valid;
+  logic                                              row_req;
+  logic                                              row_readback;
+  logic                                              row_way;
+  logic         [    ROW_IDX_W-1:0]                  row_index;
+  row_t                                              row_entry;
+  logic         [    NUM_BANKS-1:0]                  row_valid;
+  logic                                              row_done;
+  row_t                                              row_rd_entry;
+  logic         [    NUM_BANKS-1:0]                  row_rd_valid;
 
   // Register access
-  logic                                                  ra_busy;
-  ra_req_t                                               ra_req;
-  logic                                                  ra_done;
-  logic         [       WORD_W-1:0]                      ra_rdata;
+  logic                                              ra_busy;
+  ra_req_t                                           ra_req;
+  logic                                              ra_done;
+  logic         [       WORD_W-1:0]                  ra_rdata;
 
   // Pipeline control and status
-  logic                                                  advance;
-  slot_t        [     LAST_CYC:0]                        slot;
-  logic                                                  ingress_busy;
-  logic         [    NUM_BANKS-1:0]                      bank_busy;
-  logic                                                  out_busy;
+  logic                                              advance;
+  slot_t        [       LAST_CYC:0]                  slot;
+  logic                                              ingress_busy;
+  logic         [    NUM_BANKS-1:0]                  bank_busy;
+  logic                                              out_busy;
 
   // PHV copies
-  logic         [        PHV_W-1:0]                      key_phv;
-  logic         [        PHV_W-1:0]                      sel_phv;
-  logic         [        PHV_W-1:0]                      carry_phv;
-  ma_meta_t                                              carry_meta;
+  logic         [        PHV_W-1:0]                  key_phv;
+  logic         [        PHV_W-1:0]                  sel_phv;
+  logic         [        PHV_W-1:0]                  carry_phv;
+  ma_meta_t                                          carry_meta;
 
   // Key and match results
-  logic         [        KEY_W-1:0]                      match_key;
-  logic         [     NUM_WAYS-1:0][    ROW_IDX_W-1:0]   row_hash;
-  logic         [   NUM_ARRAYS-1:0][  ARRAY_IDX_W-1:0]   reg_hash;
-  logic         [ ACTION_IDX_W-1:0]                      action;
-  logic         [       DATA_W-1:0]                      action_data;
+  logic         [        KEY_W-1:0]                  match_key;
+  logic         [     NUM_WAYS-1:0][  ROW_IDX_W-1:0] row_hash;
+  logic         [   NUM_ARRAYS-1:0][ARRAY_IDX_W-1:0] reg_hash;
+  logic         [ ACTION_IDX_W-1:0]                  action;
+  logic         [       DATA_W-1:0]                  action_data;
 
   // Stateful instructions and outputs
-  salu_instr_t  [   NUM_ARRAYS-1:0]                      instr;
-  logic                                                  instr_apply;
-  logic         [   NUM_ARRAYS-1:0][       HALF_W-1:0]   salu_out;
+  salu_instr_t  [   NUM_ARRAYS-1:0]                  instr;
+  logic                                              instr_apply;
+  logic         [   NUM_ARRAYS-1:0][     HALF_W-1:0] salu_out;
 
   // Modified PHV
-  logic                                                  out_valid;
-  logic         [        PHV_W-1:0]                      out_phv;
-  ma_meta_t                                              out_meta;
+  logic                                              out_valid;
+  logic         [        PHV_W-1:0]                  out_phv;
+  ma_meta_t                                          out_meta;
 
   // Events
-  logic                                                  ev_phv_in;
-  logic                                                  ev_bypass;
-  logic                                                  ev_input_error;
-  logic                                                  ev_hit;
-  logic                                                  ev_miss;
-  logic                                                  ev_dup_hit;
-  logic                                                  ev_no_action;
+  logic                                              ev_phv_in;
+  logic                                              ev_bypass;
+  logic                                              ev_input_error;
+  logic                                              ev_hit;
+  logic                                              ev_miss;
+  logic                                              ev_dup_hit;
+  logic                                              ev_no_action;
 
   // Register file
   gdp_ma_apb_regs u_regs (
@@ -217,28 +224,28 @@ module gdp_ma_top
 
   // Exact-match ways
   gdp_ma_match u_match (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_test_enable  (i_test_enable),
-      .i_advance      (advance),
-      .i_slot         (slot),
-      .i_cfg          (cfg),
-      .i_match_key    (match_key),
-      .i_row_hash     (row_hash),
-      .i_row_req      (row_req),
-      .i_row_readback (row_readback),
-      .i_row_way      (row_way),
-      .i_row_index    (row_index),
-      .i_row_entry    (row_entry),
-      .i_row_valid    (row_valid),
-      .o_row_done     (row_done),
-      .o_row_rd_entry (row_rd_entry),
-      .o_row_rd_valid (row_rd_valid),
-      .o_action       (action),
-      .o_action_data  (action_data),
-      .o_ev_hit       (ev_hit),
-      .o_ev_miss      (ev_miss),
-      .o_ev_dup_hit   (ev_dup_hit)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_test_enable (i_test_enable),
+      .i_advance     (advance),
+      .i_slot        (slot),
+      .i_cfg         (cfg),
+      .i_match_key   (match_key),
+      .i_row_hash    (row_hash),
+      .i_row_req     (row_req),
+      .i_row_readback(row_readback),
+      .i_row_way     (row_way),
+      .i_row_index   (row_index),
+      .i_row_entry   (row_entry),
+      .i_row_valid   (row_valid),
+      .o_row_done    (row_done),
+      .o_row_rd_entry(row_rd_entry),
+      .o_row_rd_valid(row_rd_valid),
+      .o_action      (action),
+      .o_action_data (action_data),
+      .o_ev_hit      (ev_hit),
+      .o_ev_miss     (ev_miss),
+      .o_ev_dup_hit  (ev_dup_hit)
   );
 
   // Stateful ALUs and register arrays

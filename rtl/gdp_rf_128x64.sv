@@ -18,15 +18,16 @@ module gdp_rf_128x64 #(
     input logic [ WIDTH-1:0] i_wdata
 );
 
-  localparam int unsigned TILE_W = 64;
   localparam int unsigned TILE_DEPTH = 128;
+
+`ifdef GDP_ASAP7
+  localparam int unsigned TILE_W = 64;
   localparam int unsigned TILE_ADDR_W = 7;
   localparam int unsigned NUM_COLS = (WIDTH + TILE_W - 1) / TILE_W;
   localparam int unsigned NUM_ROWS = DEPTH / TILE_DEPTH;
   localparam int unsigned ROW_SEL_W = (NUM_ROWS > 1) ? $clog2(NUM_ROWS) : 1;
   localparam int unsigned PADDED_W = NUM_COLS * TILE_W;
 
-`ifdef GDP_ASAP7
   // Tile rows by the high address bits, tile columns side by side
   logic [PADDED_W-1:0] wdata_padded;
   // Pad columns of the last tile are written as zero and never read

@@ -153,5 +153,5 @@ while DRAIN is clear.
 
 A register access is held in ``o_ra_req`` while ``o_ra_busy`` is set. The
 ingress issues its slot once and remembers that until ``o_ra_busy`` falls. The
-salu pulses ``o_ra_done`` with the read data as the slot advances out of cycle
-7.
+salu raises ``o_ra_done`` with the read data from registers in the slot's
+first cycle 8, and the register file clears the busy bit at the end of it.

@@ -568,7 +568,7 @@ Errors and counters
 An ERR_STATUS bit that is written with one in the same cycle as a new event
 of its kind stays set. Every PHV is counted once in CNT_IN and once in exactly one of CNT_HIT,
 CNT_MISS and CNT_BYPASS. The counters are 32 bits wide and wrap. A counter
-and an ERR_STATUS bit include a PHV from the cycle in which that PHV's
+and an ERR_STATUS bit include a PHV no later than the cycle in which that PHV's
 ``o_phv_valid`` first rises.
 
 Timing
@@ -647,7 +647,8 @@ only the other one, the shadow bank. Reads of the bank registers return the
 shadow bank.
 
 CTRL.SWAP makes the shadow bank active at the end of the access cycle of the
-write. A PHV whose handshake is in or before that cycle uses the old bank, and
+write. The same write also sets CTRL.ENABLE, so write 0x3 to swap a running
+stage. A PHV whose handshake is in or before that cycle uses the old bank, and
 every later PHV uses the new one.
 
 STATUS.DRAIN is set in every cycle in which a PHV of the shadow bank is in the
@@ -714,8 +715,9 @@ takes the first slot at which no PHV waits for admission, where a PHV whose
 handshake is in the cycle of the slot's admission counts as waiting. Once 32
 PHVs have been admitted while it was pending, it takes the next slot ahead of
 any waiting PHV. The access passes the stateful ALUs in order with the PHVs (see
-Ordering). It completes when its slot leaves cycle 7, and STATUS.RA_BUSY
-clears in the next cycle, with a read's word in RA_RDATA_LO and RA_RDATA_HI.
+Ordering). It completes in cycle 8 of its slot, where a read's word is loaded
+into RA_RDATA_LO and RA_RDATA_HI, and STATUS.RA_BUSY reads clear from the next
+cycle.
 
 An access completes only as its slot advances, so while the output is stalled
 with PHVs in the stage, a pending access waits until the stall ends. An access
@@ -732,7 +734,8 @@ reset, and again at the end of the access cycle of a write of CTRL.CLEAR. No
 slot is admitted while it runs. CTRL.CLEAR is taken only when CTRL.ENABLE is
 clear and stays clear in that write, STATUS.IDLE is set, STATUS.RA_BUSY is
 clear and no sweep runs. Otherwise the write ends with PSLVERR and has no
-effect at all.
+effect at all. A PHV accepted in the setup cycle of a CLEAR that is taken
+waits in the input skid until the sweep ends.
 
 STATUS.IDLE is set when no PHV is in the input skid, in a slot or in the
 output buffer, and no register access is in a slot.
@@ -744,7 +747,8 @@ While ``i_rst_n`` is low, no port accepts a transfer, the PHVs in flight are
 discarded, ``o_phv_ready``, ``o_phv_valid`` and ``o_pready`` are low, and
 ``o_pslverr`` and ``o_prdata`` are zero. Reset clears CTRL (ENABLE included),
 both banks' registers, the action word valid bits of both banks, the row valid
-bits of both banks, the staging registers, the counters and ERR_STATUS, and it
+bits of both banks, the staging registers, the register access registers, the
+counters and ERR_STATUS, and it
 selects bank 0 as active. It keeps the contents of the match rows and of the
 action words, and it starts the clear sweep, which zeroes the arrays.
 
@@ -764,7 +768,7 @@ at the end of the access cycle in which ``o_pready`` is high, unless stated
 otherwise.
 
 A read or write of an address not in the map, and a write to a read-only
-register, ends with PSLVERR. A write to CTRL, ERR_STATUS or a command register
+register, ends with PSLVERR. A read that ends with PSLVERR returns zero. A write to CTRL, ERR_STATUS or a command register
 (ACT_CMD, ROW_CMD, RA_CMD) with ``i_pstrb`` other than 0xF ends with PSLVERR. In
 every other register, bytes whose strobe is clear keep their value. Command
 registers and CTRL.SWAP and CTRL.CLEAR read as zero. Fields not listed read as
