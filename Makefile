@@ -10,10 +10,12 @@ SLANG ?= slang
 YOSYS ?= yosys
 FLOW_HOME ?= /opt/orfs/flow
 
-# Blocks: deparser, parser, or all of them
+# Blocks: deparser, parser, ma (the match-action stage), or all of them
 BLOCK ?= all
-BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser,$(BLOCK))
-TEST_BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser joined,$(BLOCK))
+BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser ma,$(BLOCK))
+TEST_BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser ma joined,$(BLOCK))
+# The match-action stage has no coverage, proof or planted-fault run yet
+CHECK_BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser,$(BLOCK))
 
 # Per-block top, file list, testbench folder, synthesis config and handshake outputs
 deparser_TOP := gdp_top
@@ -34,17 +36,31 @@ parser_NICK := gdp_parser
 parser_TARGET := 45000
 parser_HANDSHAKES := o_phv_valid o_s_tready o_pready o_m_tvalid
 parser_STUBS := syn/stubs/ICGx1_ASAP7_75t_R.v
+ma_TOP := gdp_ma_top
+ma_F := rtl/gdp_ma.f
+ma_DV := dv/ma
+ma_TB := ma
+ma_SYN := syn/ma/config.mk
+ma_NICK := gdp_ma
+ma_TARGET := 24000
+ma_HANDSHAKES := o_phv_ready o_pready o_phv_valid
+ma_STUBS := syn/stubs/fakeregfile_128x64.v syn/stubs/fakeregfile_32x46.v \
+	syn/stubs/ICGx1_ASAP7_75t_R.v
 deparser_UNITS :=
 parser_UNITS := u_ingress g_stage u_tcam u_extract u_csum u_out u_regs
+ma_UNITS := u_ingress u_key u_match u_salu u_action u_out u_regs
 deparser_LOOKUP :=
 parser_LOOKUP := u_tcam/g_port
+ma_LOOKUP :=
 deparser_WAIVERS :=
 parser_WAIVERS := rtl/gdp_parser_lint.vlt
+ma_WAIVERS := rtl/gdp_ma_lint.vlt
 
 RTL_F := rtl/gdp.f
 MACRO_STUB := $(deparser_STUBS)
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 PARSER_UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/parser/unit/*/tb.f))))
+MA_UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/ma/unit/*/tb.f))))
 
 # Testbench builds run with assertions and random initial state
 TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -55,9 +71,10 @@ COV_BUILD := $(BUILD)/cov
 
 .PHONY: all lint elab test unit-bins top-bin parser-bins joined-top-bin coverage synth formal pnr pnr-sta gls \
 	mutants clean $(addprefix lint-,deparser parser) $(addprefix elab-,deparser parser) \
-	$(addprefix test-,deparser parser joined) \
-	$(addprefix mutants-,deparser parser) $(addprefix synth-,deparser parser) \
-	$(addprefix formal-,deparser parser) $(addprefix coverage-,deparser parser)
+	$(addprefix test-,deparser parser ma joined) ma-bins ma-top-bin \
+	$(addprefix mutants-,deparser parser) $(addprefix synth-,deparser parser ma) \
+	$(addprefix formal-,deparser parser) $(addprefix coverage-,deparser parser) \
+	$(addprefix lint-,ma) $(addprefix elab-,ma)
 
 all: lint elab test
 
@@ -65,7 +82,7 @@ all: lint elab test
 lint: $(addprefix lint-,$(BLOCKS))
 	@echo "lint: passed for $(BLOCKS)"
 
-$(addprefix lint-,deparser parser): lint-%:
+$(addprefix lint-,deparser parser ma): lint-%:
 	@echo "lint: $*, verilator -Wall, simulation build"
 	$(VERILATOR) --lint-only -Wall --top-module $($*_TOP) $($*_WAIVERS) -f $($*_F)
 	@echo "lint: $*, verilator -Wall, asap7 build"
@@ -80,7 +97,7 @@ $(addprefix lint-,deparser parser): lint-%:
 elab: $(addprefix elab-,$(BLOCKS))
 	@echo "elab: passed for $(BLOCKS), no latch, loop, undriven or multiply driven net"
 
-$(addprefix elab-,deparser parser): elab-%:
+$(addprefix elab-,deparser parser ma): elab-%:
 	@mkdir -p $(BUILD)
 	GDP_TOP=$($*_TOP) GDP_FILES=$($*_F) $(YOSYS) -q -l $(BUILD)/elab-$*.log -c syn/elab.tcl
 	@echo "elab: $* passed"
@@ -118,6 +135,24 @@ parser-top-bin:
 	  -o Vtb_parser > $(PARSER_BUILD)/top-build.log 2>&1 || \
 	  { tail -n 40 $(PARSER_BUILD)/top-build.log; exit 1; }
 
+# Build the match-action stage's unit and top-level testbenches
+MA_BUILD := $(BUILD)/ma
+ma-bins: $(addprefix ma-unit-bin-,$(MA_UNITS)) ma-top-bin
+
+ma-unit-bin-%:
+	@mkdir -p $(MA_BUILD)/unit/$*
+	@echo "build: match-action unit $*"
+	@$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) --top-module tb_$* -f dv/ma/unit/$*/tb.f -Mdir $(MA_BUILD)/unit/$* \
+	  -o Vtb_$* > $(MA_BUILD)/unit-$*-build.log 2>&1 || \
+	  { tail -n 40 $(MA_BUILD)/unit-$*-build.log; exit 1; }
+
+ma-top-bin:
+	@mkdir -p $(MA_BUILD)/top
+	@echo "build: match-action top-level testbench"
+	@$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) --top-module tb_ma -f dv/ma/top/tb.f -Mdir $(MA_BUILD)/top \
+	  -o Vtb_ma > $(MA_BUILD)/top-build.log 2>&1 || \
+	  { tail -n 40 $(MA_BUILD)/top-build.log; exit 1; }
+
 # Build the joined parser and deparser testbench
 JOINED_BUILD := $(BUILD)/joined
 
@@ -142,6 +177,12 @@ test-parser:
 	$(PYTHON) dv/scripts/run_tests.py --dv dv/parser --top parser --build $(PARSER_BUILD) \
 	  --scapy dv/parser/scripts/prs_scapy.py --no-check --jobs $(JOBS)
 
+test-ma:
+	@mkdir -p $(MA_BUILD)
+	@$(MAKE) --no-print-directory -j 4 ma-bins
+	$(PYTHON) dv/scripts/run_tests.py --dv dv/ma --top ma --build $(MA_BUILD) --no-check \
+	  --jobs $(JOBS)
+
 test-joined:
 	@mkdir -p $(JOINED_BUILD)
 	@$(MAKE) --no-print-directory joined-top-bin
@@ -149,7 +190,7 @@ test-joined:
 	  --scapy dv/joined/scripts/joined_scapy.py --jobs $(JOBS)
 
 # Run every test of each block on coverage builds, then merge and check the figures
-coverage: $(addprefix coverage-,$(BLOCKS))
+coverage: $(addprefix coverage-,$(CHECK_BLOCKS))
 
 coverage-deparser:
 	@mkdir -p $(COV_BUILD)
@@ -175,7 +216,7 @@ coverage-parser:
 # Synthesize each block on asap7 with the stock flow, then time it before placement
 synth: $(addprefix synth-,$(BLOCKS))
 
-$(addprefix synth-,deparser parser): synth-%:
+$(addprefix synth-,deparser parser ma): synth-%:
 	@mkdir -p $(BUILD)/synth-$*
 	TMPDIR=/tmp $(MAKE) -C $(BUILD)/synth-$* -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/$($*_SYN) WORK_HOME=$(CURDIR)/$(BUILD)/synth-$* synth
@@ -194,7 +235,7 @@ $(addprefix synth-,deparser parser): synth-%:
 	  { echo "synth: $* cell area misses its target or was not reported"; exit 1; }
 
 # Run every SymbiYosys proof
-formal: $(addprefix formal-,$(BLOCKS))
+formal: $(addprefix formal-,$(CHECK_BLOCKS))
 
 $(addprefix formal-,deparser parser): formal-%:
 	@mkdir -p $(BUILD)
@@ -255,7 +296,7 @@ gls:
 	  $(if $(GLS_CXX),--cxx $(GLS_CXX))
 
 # Run the planted faults
-mutants: $(addprefix mutants-,$(BLOCKS))
+mutants: $(addprefix mutants-,$(CHECK_BLOCKS))
 
 $(addprefix mutants-,deparser parser): mutants-%:
 	@mkdir -p $(BUILD)/mutants-$*
