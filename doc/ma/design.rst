@@ -101,7 +101,9 @@ nowhere else.
      - ingress
    * - ``o_instr``, ``o_instr_apply``
      - 6
-     - action, from the RAM or its hold register
+     - action, from the RAM or its hold register. ``o_instr_apply`` is set
+       only for a PHV slot with ``apply`` set and a valid action word, and the
+       salu checks nothing else
    * - ``o_salu_out``
      - 8
      - salu
@@ -150,6 +152,10 @@ staging registers. The register file drops the request after the done pulse
 and raises ``o_pready`` in the cycle after the write or the load. Action
 COMMIT is a single pulse, because the shadow bank is never read by a slot
 while DRAIN is clear.
+
+The salu runs the clear sweep and drives ``o_clearing``, which is high from
+reset and from the cycle of the ``o_clear`` pulse until the sweep has written
+the last word. The ingress admits nothing while it is high.
 
 A register access is held in ``o_ra_req`` while ``o_ra_busy`` is set. The
 ingress issues its slot once and remembers that until ``o_ra_busy`` falls. The

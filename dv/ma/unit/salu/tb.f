@@ -1,0 +1,6 @@
+rtl/gdp_pkg.sv
+rtl/gdp_ma_pkg.sv
+rtl/gdp_clock_gate.sv
+rtl/gdp_rf_128x64.sv
+rtl/gdp_ma_salu.sv
+dv/ma/unit/salu/tb_salu.sv
