@@ -70,6 +70,7 @@ BIN_JOBS ?= 4
 COV_BUILD := $(BUILD)/cov
 
 .PHONY: all lint elab test unit-bins top-bin parser-bins joined-top-bin coverage synth formal pnr pnr-sta gls \
+	pnr-drc-bins \
 	mutants clean $(addprefix lint-,deparser parser) $(addprefix elab-,deparser parser) \
 	$(addprefix test-,deparser parser ma joined) ma-bins ma-top-bin \
 	$(addprefix mutants-,deparser parser) $(addprefix synth-,deparser parser ma) \
@@ -277,6 +278,14 @@ pnr-sta:
 	  > $(PNR_WORK)/sta_$(PNR_STAGE).log 2>&1
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE) \
 	  --corners sta_$(PNR_STAGE).rpt --stage $(PNR_STAGE)
+
+# Bin the detailed router's violations of a laid-out unit by layer, type, cell master, and
+# distance from the die edge and the ports
+DRC_REPORT ?= $(PNR_REPORTS)/5_route_drc.rpt
+DRC_ODB ?= $(PNR_WORK)/results/asap7/$(UNIT)/$(UNIT_SIZE)/5_1_grt.odb
+
+pnr-drc-bins:
+	openroad -python -no_splash syn/pnr_drc_bins.py --odb $(DRC_ODB) --report $(DRC_REPORT)
 
 # Simulate a synthesized netlist at gate level, the deparser's unless BLOCK=parser
 GLS_BLOCK := $(if $(filter parser,$(BLOCK)),parser,deparser)
