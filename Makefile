@@ -52,6 +52,16 @@ ma_UNITS := u_ingress u_key u_match u_salu u_action u_out u_regs
 deparser_LOOKUP :=
 parser_LOOKUP := u_tcam/g_port
 ma_LOOKUP :=
+deparser_NAMED :=
+parser_NAMED :=
+ma_NAMED := forwarded update loop|u_salu/g_array*result_word_r|u_salu/g_array*result_word_r;\
+	array read into the update|u_salu/g_array*u_regfile|u_salu/g_array*result_word_r;\
+	key container selects||u_key/match_key_r;\
+	action source A selects||u_action/source_a_r;\
+	stateful operand selects||u_salu/g_array*operand_r;\
+	match way read address||u_match/g_way*raddr_in;\
+	register array read address||u_salu/g_array*raddr_in;\
+	action table read address||u_action/u_table*raddr_in
 deparser_WAIVERS :=
 parser_WAIVERS := rtl/gdp_parser_lint.vlt
 ma_WAIVERS := rtl/gdp_ma_lint.vlt
@@ -227,7 +237,7 @@ $(addprefix synth-,deparser parser ma): synth-%:
 	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	GDP_NETLIST=$(BUILD)/synth-$*/results/asap7/$($*_NICK)/base/1_2_yosys.v \
 	GDP_TOP=$($*_TOP) DESIGN_NAME=$($*_TOP) GDP_HANDSHAKES="$($*_HANDSHAKES)" \
-	GDP_UNITS="$($*_UNITS)" GDP_LOOKUP="$($*_LOOKUP)" \
+	GDP_UNITS="$($*_UNITS)" GDP_LOOKUP="$($*_LOOKUP)" GDP_NAMED="$($*_NAMED)" \
 	GDP_SDC=syn/constraint.sdc sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth-$*/sta.log
 	@grep -q "^wns" $(BUILD)/synth-$*/sta.log || { echo "synth: no timing summary"; exit 1; }
 	@grep -q "^sta: no port-to-port path" $(BUILD)/synth-$*/sta.log || \

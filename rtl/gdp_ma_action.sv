@@ -92,6 +92,7 @@ module gdp_ma_action
 
   // Action table
   logic         [NUM_BANKS*NUM_ACTIONS-1:0]                word_valid_r;
+  logic                                                    table_write;
   logic                                                    read_en;
   logic         [        ACTION_ADDR_W-1:0]                read_addr;
   logic                                                    read_valid;
@@ -143,6 +144,10 @@ module gdp_ma_action
   assign read_addr = table_read ? {i_slot[CYC_ACTION_READ].bank, i_action} : i_act_addr;
   assign read_valid = word_valid_r[read_addr];
 
+  // Hold writes off during reset, which keeps the words, because the commit pulse comes from a
+  // register that is still unknown in its first cycle
+  assign table_write = i_act_commit && i_rst_n;
+
   gdp_rf_1r1w #(
       .DEPTH(ACTION_TABLE_DEPTH),
       .WIDTH(ACTION_WORD_W)
@@ -151,7 +156,7 @@ module gdp_ma_action
       .i_ren  (read_en),
       .i_raddr(read_addr),
       .o_rdata(read_data),
-      .i_wen  (i_act_commit),
+      .i_wen  (table_write),
       .i_waddr(i_act_addr),
       .i_wdata(i_act_word)
   );
@@ -341,7 +346,7 @@ module gdp_ma_action
   // Assertions
 `ifndef SYNTHESIS
   property p_no_read_write_collision;
-    @(posedge i_clk) disable iff (!i_rst_n) !(read_en && i_act_commit && (read_addr == i_act_addr));
+    @(posedge i_clk) disable iff (!i_rst_n) !(read_en && table_write && (read_addr == i_act_addr));
   endproperty
 
   property p_done_with_request;

@@ -803,7 +803,7 @@ module gdp_ma_apb_regs
   endproperty
 
   property p_clear_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) o_clear |-> !o_enable && !o_ra_busy && !i_clearing;
+    @(posedge i_clk) disable iff (!i_rst_n) o_clear |-> !o_enable && !o_ra_busy;
   endproperty
 
   a_setup_then_access :

@@ -101,11 +101,12 @@ module gdp_ma_match
     end
   end
 
-  // Drive the way ports
+  // Drive the way ports. Writes are held off during reset, which keeps the rows, because the
+  // request comes from registers that are still unknown in its first cycle.
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
     assign way_ren[way]   = lookup_read || (readback && (i_row_way == 1'(way)));
     assign way_raddr[way] = lookup_read ? i_row_hash[way] : i_row_index;
-    assign way_wen[way]   = commit && (i_row_way == 1'(way));
+    assign way_wen[way]   = commit && (i_row_way == 1'(way)) && i_rst_n;
 
     gdp_rf_128x64 #(
         .DEPTH(NUM_ROWS),

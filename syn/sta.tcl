@@ -80,3 +80,33 @@ if {[info exists ::env(GDP_LOOKUP)] && $::env(GDP_LOOKUP) ne ""} {
   report_checks -path_delay max -from $port_ck -digits 1
 }
 
+
+# Report the worst path of each named group, given as "label|from pattern|to pattern" entries
+# separated by semicolons. A pattern matches the full pin names of the register and RAM tile
+# pins, and an empty from pattern takes every start point.
+if {[info exists ::env(GDP_NAMED)] && $::env(GDP_NAMED) ne ""} {
+  set macro_cells [get_cells -hierarchical -filter "ref_name =~ fakeregfile*"]
+  set macro_in [get_pins -of_objects $macro_cells -filter "direction == input"]
+  set end_pins [concat [all_registers -data_pins] $macro_in]
+  set start_pins [concat [all_registers -clock_pins] \
+                    [get_pins -of_objects $macro_cells -filter "direction == output"]]
+  foreach entry [split $::env(GDP_NAMED) ";"] {
+    lassign [lmap part [split $entry "|"] {string trim $part}] label from_pattern to_pattern
+    set to [prefix_pins $end_pins $to_pattern]
+    if {[llength $to] == 0} {
+      puts "sta: named path $label: no end point matches $to_pattern"
+      exit 1
+    }
+    puts "sta: named path $label"
+    if {$from_pattern eq ""} {
+      report_checks -path_delay max -to $to -digits 1
+    } else {
+      set from [prefix_pins $start_pins $from_pattern]
+      if {[llength $from] == 0} {
+        puts "sta: named path $label: no start point matches $from_pattern"
+        exit 1
+      }
+      report_checks -path_delay max -from $from -to $to -digits 1
+    }
+  }
+}
