@@ -191,8 +191,8 @@ test-parser:
 test-ma:
 	@mkdir -p $(MA_BUILD)
 	@$(MAKE) --no-print-directory -j 4 ma-bins
-	$(PYTHON) dv/scripts/run_tests.py --dv dv/ma --top ma --build $(MA_BUILD) --no-check \
-	  --jobs $(JOBS)
+	$(PYTHON) dv/scripts/run_tests.py --dv dv/ma --top ma --build $(MA_BUILD) \
+	  --scapy dv/parser/scripts/prs_scapy.py --no-check --jobs $(JOBS)
 
 test-joined:
 	@mkdir -p $(JOINED_BUILD)

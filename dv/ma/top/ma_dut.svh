@@ -1,0 +1,36 @@
+// Match-action stage instance on the ma_if bus
+
+// The including module must declare clk and an ma_if named bus.
+gdp_ma_top dut (
+    .i_clk        (clk),
+    .i_rst_n      (bus.rst_n),
+    .i_test_enable(1'b0),
+    .i_phv_valid  (bus.in_valid),
+    .o_phv_ready  (bus.in_ready),
+    .i_phv_data   (bus.in_data),
+    .i_phv_bitmap (bus.in_bitmap),
+    .i_phv_prog   (bus.in_prog),
+    .i_phv_offset (bus.in_offset),
+    .i_phv_l4_csum(bus.in_l4_csum),
+    .i_phv_l4_sum (bus.in_l4_sum),
+    .i_phv_error  (bus.in_error),
+    .o_phv_valid  (bus.out_valid),
+    .i_phv_ready  (bus.out_ready),
+    .o_phv_data   (bus.out_data),
+    .o_phv_bitmap (bus.out_bitmap),
+    .o_phv_prog   (bus.out_prog),
+    .o_phv_offset (bus.out_offset),
+    .o_phv_l4_csum(bus.out_l4_csum),
+    .o_phv_l4_sum (bus.out_l4_sum),
+    .o_phv_error  (bus.out_error),
+    .i_psel       (bus.psel),
+    .i_penable    (bus.penable),
+    .i_pwrite     (bus.pwrite),
+    .i_paddr      (bus.paddr),
+    .i_pwdata     (bus.pwdata),
+    .i_pstrb      (bus.pstrb),
+    .i_pprot      (bus.pprot),
+    .o_prdata     (bus.prdata),
+    .o_pready     (bus.pready),
+    .o_pslverr    (bus.pslverr)
+);
