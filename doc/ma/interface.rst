@@ -693,7 +693,9 @@ Row READBACK
 
 ROW_CMD with READBACK set loads ROW_KEY0 to ROW_DATA from the way's row and its
 valid bits. It takes three or four access cycles and returns the row as written
-by every COMMIT completed before it. It never changes what a lookup reads.
+by every COMMIT completed before it. It never changes what a lookup reads. The
+contents of a row that was never written since power-up are undefined, because
+the rows are RAM that reset keeps, but its valid bits read as zero.
 
 Action COMMIT and READBACK
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,132 @@
+Match-action stage design review
+================================
+
+The stage's plan was reviewed before any design work by a reviewer who had the
+requirements, the plan, and the deparser's and parser's specifications for the
+neighbouring ports. Each finding below comes with the case that broke the
+plan, the fix that the design carries, and the test or run that covers it.
+Rows MA-1 and on were found while the stage was designed and tested. Test names
+are runs of ``make test``: ``ma/top/<test>`` from ``dv/ma/top/tests.txt`` and
+``ma/unit/<unit>`` from ``dv/ma/unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 28 8 27 30
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MR-1
+     - The 256 hosts of one /24 in key bytes 4 to 7, so only key byte 7
+       differs. The low 8 bits of CRC-32 reach 128 rows there and those of
+       CRC-32C 32 rows, so at most 160 of 256 keys can be placed, and the
+       register arrays alias the same way. Tests that take their indices from
+       the same CRCs cannot see it
+     - high
+     - Each index is a CRC whose degree equals the index width (CRC-8 with
+       0x07 and 0x1D for the ways, degree 9 with 0x011 and 0x111 for the
+       arrays), which is one to one on every byte of the key
+     - ``ma/top/hash`` (4,081 keys that differ in one byte, at each of the 16
+       positions, installed and all found), ``ma/unit/model`` and
+       ``ma/top/hash`` against ``dv/tests/cases/ma_hash_vectors.txt``, which
+       ``dv/ma/scripts/ma_crc.py`` writes with the crcmod package
+   * - MR-2
+     - Bank 1 renumbers actions and row R holds action 1. SWAP first sends R's
+       traffic to the wrong next hop, and rewriting R first sends bank-0 PHVs
+       to bank 0's action 2. A MATCH_MASK change makes every PHV miss for about
+       22 us after the SWAP
+     - medium
+     - One valid bit per bank on each row, and a lookup hits only on rows
+       valid in its PHV's bank. Bank-wide changes commit new rows valid in the
+       shadow bank only, SWAP, and clear the old rows after DRAIN
+     - ``ma/top/swap`` (three seeds: actions renumbered and MATCH_MASK and
+       KEY_SEL changed under traffic, every PHV compared with the model of the
+       bank it sampled)
+   * - MR-3
+     - A per-flow packet and byte counter wants lo += 1 and hi += 1,500 from
+       one operand, and a count-min threshold test wants lo >= T and lo += 1.
+       One operand per instruction serves neither
+     - medium
+     - Update kinds INC and, for hi, CARRY, and separate updates for a true
+       and a false condition
+     - ``ma/top/flow_counter``, ``ma/top/counter64`` (across 2^32),
+       ``ma/top/count_min``, ``ma/unit/salu``
+   * - MR-4
+     - Seven PHV copies, the output buffer, ten container selects and the
+       action unit's PHV write merge cost more than their rows, and the merge
+       had no row
+     - medium
+     - Rows re-costed with the flops kept off ``DFFHQx4``, the selects and
+       the merge counted, the margin cut to 3,900 um2. The target stays under
+       24,000 um2
+     - ``make synth BLOCK=ma``, area by unit in the README
+   * - MR-5
+     - Output stalled from cycle 100, P1 and P2 accepted at 100 and 101, SWAP
+       at 150: P1 and P2 are admitted after the SWAP and use the new bank. A
+       free-running slot grid admits an idle stage's PHV one or two cycles
+       after its handshake
+     - medium
+     - The bank is sampled at the handshake and carried in the skid entry. The
+       slot rhythm starts from the first PHV that finds the stage idle, so the
+       latency is fixed from the handshake
+     - ``ma/top/swap_stall``, ``ma/top/latency`` (10 cycles alone, 11 and 10
+       for a PHV one and two cycles behind another)
+   * - MR-6
+     - A register write in the first cycles after reset is overwritten by the
+       clear sweep, and its write back meets the sweep on the one write port
+     - low
+     - Register accesses are held while the sweep runs, and CLEAR is refused
+       while an access is busy
+     - ``ma/top/reset_first``, ``ma/top/clear``
+   * - MR-7
+     - With the output stalled and PHVs in the stage, a register read never
+       completes, so software that reads counters before enabling the next
+       block waits for ever
+     - low
+     - The specification states that an access completes in cycle 8 of its
+       slot, which needs the pipeline to advance
+     - ``ma/top/ra_traffic`` (a read waiting out an output stall and
+       completing after it)
+   * - MR-8
+     - An address or port rewrite on a TCP packet, or any rewrite under an emit
+       program without the UDP update, leaves a wrong checksum
+     - low
+     - The specification states that only the deparser updates checksums,
+       the IPv4 header checksums and the UDP checksum
+     - The specification's Checksums section. The joined rewrite checks with
+       tshark are listed in ``doc/ma/known_issues.rst`` until the stage joins
+       the other two blocks
+   * - MA-1
+     - Both packages named their slot type ``slot_t``. The top imported both,
+       so slang stopped and Verilator took the deparser's 21-bit emit slot for
+       the stage's 5-bit slot vector
+     - medium
+     - The stage's top and units import the shared widths by name
+     - ``make lint BLOCK=ma``
+   * - MA-2
+     - CTRL.ENABLE cleared by one APB write, CLEAR in the next: a PHV is
+       accepted in the CLEAR's setup cycle, because the input ready follows
+       ENABLE a cycle late, while the stage still reads idle. The PHV could be
+       admitted in the CLEAR's access cycle and update an array during the
+       sweep
+     - medium
+     - The clear flag rises with the CLEAR pulse, so the PHV waits in the skid
+       until the sweep ends
+     - ``ma/unit/salu`` (the flag from the pulse on). No top-level test
+       presents a PHV in that setup cycle yet (see the known issues)
+   * - MA-3
+     - In the first cycle of reset the COMMIT registers are still unknown and
+       can write a match row or an action word, which reset keeps
+     - low
+     - The way and table writes are held off while reset is asserted
+     - ``ma/top/random`` seeds 4 and 5, whose random initial state tripped the
+       table's read-write collision check before the fix
+   * - MA-4
+     - A counter and ERR_STATUS were specified to include a PHV from the cycle
+       its output valid rises, but the events are counted in cycles 0, 4 and 6
+     - low
+     - The specification says the counters include a PHV no later than that
+       cycle
+     - ``ma/top/errors``, ``ma/top/regs``

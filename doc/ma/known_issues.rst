@@ -1,0 +1,38 @@
+Match-action stage known issues
+===============================
+
+The items below are targets of the stage that are not yet met or not yet
+measured, checks that are not complete, and weaknesses found by reading or by
+a test. Each has its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - No coverage, proof or planted-fault run in CI
+     - ``make coverage``, ``make formal`` and ``make mutants`` run the
+       deparser and the parser only. The stage's cover points, proofs and
+       planted faults are not written yet, so ``BLOCK=ma`` is not accepted by
+       those targets.
+   * - Not joined with the parser and the deparser
+     - The joined testbench still connects the parser to the deparser
+       directly. The rewrite checks of MR-8 with tshark, and counters read
+       after real packets, wait for the stage to join it.
+   * - A PHV accepted in the setup cycle of a CLEAR
+     - The design holds such a PHV in the skid until the sweep ends (MA-2 in
+       ``doc/ma/design_review.rst``), and ``ma/unit/salu`` checks the clear
+       flag from the CLEAR pulse on, but no top-level test presents a PHV in
+       exactly that cycle.
+   * - ERR_STATUS cleared in the cycle of a new event
+     - The rule that the bit stays set is in the register file, but no test
+       aims a write of one at the cycle of an event.
+   * - Area rows over their budgets
+     - The block meets its target, but the ingress, key, match, action,
+       output buffer and register file rows are each over the plan's row (see
+       the README), and the stateful ALUs are under theirs.
+   * - Timing before placement only
+     - ``make synth BLOCK=ma`` times the netlist with ideal clocks and no
+       wires. The stage has no ``make pnr`` configuration and no gate-level
+       check yet.
