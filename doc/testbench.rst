@@ -530,3 +530,183 @@ These figures are from runs of the flow above with seed 1 for every suite.
      - 1,000
      - 1008 passed, 0 failed
      - 1000 passed, 0 failed
+
+Joined testbench
+----------------
+
+The joined testbench (``tb_joined`` in ``dv/joined/top``) places the parser,
+the match-action stage and the deparser in a row. The parser's PHV output is
+wired to the stage's PHV input and the stage's PHV output to the deparser's
+PHV input. The parser's packet output goes into a packet buffer model, which
+offers the beats to the deparser's payload port and takes beats without
+waiting for PHVs. Each block has its own APB requester. Packets come from the
+MAC model at the parser's input, and the deparser's sink and scoreboard are
+those of ``tb_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Model
+     - Class
+     - Behaviour
+   * - MAC
+     - ``joined_mac``
+     - Offers each frame at the parser's input, with random gaps or at
+       100GbE wire pacing
+   * - Packet buffer
+     - ``joined_buffer``
+     - Holds the parser's output beats, 64 deep unless a test sets it, and
+       checks them against the frames sent
+   * - Stage links
+     - ``joined_stage``
+     - Checks the parse and the stage's PHV, holds the links for random
+       spans and hands each PHV that the deparser takes to its model
+   * - Match-action model
+     - ``joined_ma``
+     - On the model path, applies the expected edits to the parser's PHV and
+       offers it to the deparser through ``gdp_phv_driver``
+   * - APB requesters
+     - ``joined_apb``, ``gdp_apb``
+     - Load the parse graph, the emit programs and the stage configuration,
+       and read the counters and register arrays
+
+After reset the testbench reads the stage's ID and STATUS, waits for
+STATUS.CLEARING to clear, and replays ``prs_regs.txt``, ``dp_regs.txt`` and
+``ma_regs.txt`` in that order. The stage's writes go to bank 1, the shadow
+bank after reset, and end with CTRL = 0x3, which swaps bank 1 in and sets
+ENABLE.
+
+PHV paths
+~~~~~~~~~
+
+The stage path is the default. ``+PATH=model`` takes the stage out of the PHV
+links and puts the testbench's match-action model between parser and
+deparser, as before the stage existed. The model path is kept for the suites
+whose edits one stage cannot make: ``rewrite``, ``vxlan`` and
+``monte_carlo`` (VXLAN encapsulation alone needs more than four operations).
+The ``full_rate`` runs also stay on it, because the parser's buffer figures
+assume one cycle of match-action logic.
+
+On the stage path, every suite except the route suites loads a stage
+configuration that bypasses every PHV (GW_VALUE 1 with GW_MASK 0), so the
+stage must pass each PHV unchanged. The testbench compares the stage's output
+with the expected parse plus the edits, bitmap bits and program of the
+packet's ``M`` line, and builds the deparser's expected packet from the PHV as
+it left the stage. A wrong stage output therefore fails twice, once at the
+stage and once in ``check``.
+
+The testbench gates both links for random spans to give the stage input gaps
+and output backpressure. A gate is raised only in the cycle after a transfer,
+so a PHV that is offered is never withdrawn.
+
+Route graph
+~~~~~~~~~~~
+
+With the standard graph, the Ethernet addresses fill twelve 8-bit containers,
+and the IPv4 addresses, total length and L4 ports straddle containers. A
+route needs three operations for the addresses and a flow key of addresses,
+ports and protocol in four key words, so the route suites use a variant of the
+standard graph, the route graph, in which three headers are extracted to other
+bases. The emit programs follow the same bases, and the variant has the same
+entries, bitmap bits and programs as the standard graph.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 52
+
+   * - Header
+     - Standard base
+     - Route base
+     - Containers used by the stage
+   * - Ethernet
+     - 0
+     - 164
+     - 81, 82 and 83 hold both addresses
+   * - IPv4
+     - 22
+     - 84
+     - 59 total length, 62 TTL and protocol, 64 source, 65 destination
+   * - UDP, TCP
+     - 126
+     - 144
+     - 76 holds both ports
+
+The moved headers overlap the VXLAN and inner headers, so a route suite holds
+no tunnel packet. ``gen`` walks every packet through both graphs and checks
+that the parses are the same apart from the moved bytes, and that the
+standard walk agrees with scapy.
+
+Route configuration
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Register
+     - Setting
+   * - GW_MASK, GW_VALUE
+     - The IPv4 bit (bit 3), so IPv6 and non-IP packets bypass
+   * - KEY_SEL
+     - Containers 64, 65, 76 and 62
+   * - MATCH_MASK
+     - Key word 1 only, the destination address
+   * - REG_MASK
+     - Words 0 to 2 whole and the protocol byte of word 3
+   * - Action 1 and 2
+     - SET containers 81 to 83 from constants (next hop 1 or 2), SUB 0x0100
+       from container 62 with BYTE_EN 0b10, PROG the route program
+   * - Action 3, DEFAULT_ACTION
+     - No operation and no PROG, so a miss keeps the parser's program
+   * - Both actions' stateful instructions
+     - Array 0 lo INC on the hash index. Array 1 lo ADD of container 59, hi
+       CARRY
+
+The route program is the IHL 5 identity program with the IPv4 checksum update,
+so a routed packet must have no IPv4 options. Four destinations are committed,
+two in way A at their row hashA and two in way B at their row hashB, valid in
+bank 1. ``gen`` computes the rows with its own CRC and first checks it against
+``dv/tests/cases/ma_hash_vectors.txt``.
+
+scapy builds each routed packet with the next hop addresses and the TTL
+decremented, and recomputes its checksums. Each packet's ``R`` line in
+``packets.txt`` gives its outcome (0 bypass, 1 hit, 2 miss), its flow key of
+source, destination, ports and protocol, and its IPv4 total length. Before
+traffic, the testbench writes every array 1 word that a flow uses with lo near
+0xFFFFF000, so the byte counts carry into hi. At the end it reads CNT_IN,
+CNT_HIT, CNT_MISS, CNT_BYPASS and ERR_STATUS, and reads back over RA_ADDR,
+RA_CMD and RA_RDATA every word that a flow uses, plus one unused word of each
+array. It computes the expected words from the ``R`` lines with the reference
+model's ``hash_reg``, adding up flows that share a word.
+
+Joined tests
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Test
+     - Path
+     - Traffic and checks
+   * - ``identity``, ``errors``, ``multibeat``, ``deadlock``
+     - Stage
+     - As before, with the stage bypassing every PHV
+   * - ``rewrite``, ``vxlan``, ``monte_carlo``, ``full_rate``
+     - Model
+     - As before
+   * - ``full_rate_stage``
+     - Stage
+     - Wire pacing through a 48-beat buffer. Up to 46 beats wait in it,
+       against 37 on the model path, because the stage adds 9 cycles
+   * - ``route``
+     - Stage
+     - 27 packets (17 hits, 6 misses, 4 bypasses) on seeds 1 and 2, with
+       MAC gaps, 20 % input spans of up to 40 cycles, 25 % output gaps, the
+       sink ready 60 % of the time and long sink holds
+   * - ``route_errors``
+     - Stage
+     - Parse errors with the IPv4 bit set and a routed destination, which
+       must bypass the stage unchanged to the error program, between
+       clean hits and misses

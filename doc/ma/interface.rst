@@ -647,8 +647,8 @@ only the other one, the shadow bank. Reads of the bank registers return the
 shadow bank.
 
 CTRL.SWAP makes the shadow bank active at the end of the access cycle of the
-write. The same write also sets CTRL.ENABLE, so write 0x3 to swap a running
-stage. A PHV whose handshake is in or before that cycle uses the old bank, and
+write. The same write also writes CTRL.ENABLE, so write 0x3 to swap a running
+stage, because a write of 0x2 swaps the banks and clears ENABLE. A PHV whose handshake is in or before that cycle uses the old bank, and
 every later PHV uses the new one.
 
 STATUS.DRAIN is set in every cycle in which a PHV of the shadow bank is in the

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Gerlach-DPRS joined parser and deparser packet flow
 
+import ipaddress
 import os
 import random
 import sys
@@ -15,9 +16,13 @@ sys.path.insert(0, os.path.join(REPO, "dv", "scripts"))
 import gdp_scapy  # noqa: E402
 import prs_graph as graph_data  # noqa: E402
 import prs_scapy  # noqa: E402
+from scapy.all import IP, Ether, raw  # noqa: E402
 
 HEADERS = graph_data.HEADERS
 HDR_MAX = 192
+
+# PHV layout that the emit programs follow, moved for the route graph
+LAYOUT = dict(HEADERS)
 
 # Deparser registers
 REG_CTRL = 0x004
@@ -47,6 +52,62 @@ SHIM_INSTANCE = 31
 # Emit program shape, identity when no policy bit, push or pop is set
 Spec = namedtuple("Spec", "ihl ip4a ip4b udp inner_ip inner_l4 lengths pushed pop_outer",
                   defaults=(False, None, False))
+
+# Match-action stage registers
+MA_CTRL = 0x004
+MA_KEY_SEL = 0x040
+MA_GW_MASK = 0x044
+MA_GW_VALUE = 0x048
+MA_DEFAULT_ACTION = 0x04C
+MA_DEFAULT_DATA = 0x050
+MA_MATCH_MASK = 0x060
+MA_REG_MASK = 0x070
+MA_ACT_OP = 0x100
+MA_ACT_CONST = 0x104
+MA_ACT_META = 0x120
+MA_ACT_SET = 0x124
+MA_ACT_CLEAR = 0x128
+MA_SALU_CTRL = 0x140
+MA_SALU_UPDATE = 0x144
+MA_SALU_CONST = 0x148
+MA_ACT_CMD = 0x160
+MA_ROW_KEY = 0x200
+MA_ROW_ACTION = 0x210
+MA_ROW_DATA = 0x214
+MA_ROW_CMD = 0x218
+
+# Route graph, with Ethernet, IPv4 and L4 moved to where the stage reaches whole fields.
+# The tunnel headers overlap the moved ones, so a route suite holds no VXLAN packet.
+ROUTE_BASES = {"eth": 164, "ipv4": 84, "udp": 144, "tcp": 144}
+
+# Route table, destination to (action, way), and each action's next hop (destination, source)
+ROUTES = {
+    "198.51.100.7": (1, 0),
+    "203.0.113.9": (2, 1),
+    "192.0.2.77": (1, 1),
+    "198.18.0.1": (2, 0),
+}
+NEXT_HOPS = {1: ("02:00:00:00:01:01", "02:00:00:00:01:fe"),
+             2: ("02:00:00:00:02:02", "02:00:00:00:02:fe")}
+MISS_ACTION = 3
+ROUTE_SPEC = Spec(5, True, False, None, None, None)
+
+# Stage outcome of a packet in the R lines
+KIND_BYPASS = 0
+KIND_HIT = 1
+KIND_MISS = 2
+
+# ALU and stateful codes
+OP_SET = 0
+OP_SUB = 2
+OP_NONE = 7
+NO_CONTAINER = 127
+OPND_CONST = 2
+OUT_ZERO = 5
+UPD_ADD = 2
+UPD_INC = 4
+UPD_CARRY = 9
+ROW_POLY = (0x07, 0x1D)
 Case = namedtuple("Case", "name spec action options")
 
 
@@ -84,8 +145,8 @@ def slot_layout(name, spec):
         return SHIM_INSTANCE, SHIM_BASE, 8
     if name.startswith("ext"):
         length = int(name[3:])
-        return graph_data.EXT_INSTANCES[length], HEADERS["ipv6_ext"].base, length
-    header = HEADERS[name]
+        return graph_data.EXT_INSTANCES[length], LAYOUT["ipv6_ext"].base, length
+    header = LAYOUT[name]
     length = 4 * spec.ihl if name == "ipv4" and spec.ihl else header.length
     if name == "ipv4" and not spec.ihl:
         length = 20
@@ -172,11 +233,51 @@ def test_graph():
     return entries
 
 
+def route_graph():
+    """Standard graph with the Ethernet, IPv4 and L4 extractions moved to ROUTE_BASES."""
+    entries = []
+    for entry in graph_data.build_graph():
+        action = dict(entry.action)
+        for name, base in ROUTE_BASES.items():
+            header = HEADERS[name]
+            if action["EXT_EN"] and action["INSTANCE"] == header.instance and action["EXT_BASE"] == header.base:
+                action["EXT_BASE"] = base
+        entries.append(entry._replace(action=action))
+    return entries
+
+
+def use_route_layout():
+    for name, base in ROUTE_BASES.items():
+        LAYOUT[name] = HEADERS[name]._replace(base=base)
+
+
+def moved_parse_problem(result, reference):
+    """Differences between a route graph walk and the standard walk with its headers moved."""
+    if result.fields()[:6] != reference.fields()[:6]:
+        return "bitmap, program, P, C, m or cause"
+    moved = set()
+    for name, base in ROUTE_BASES.items():
+        header = HEADERS[name]
+        moved |= set(range(base, base + header.length)) | set(range(header.base, header.base + header.length))
+        if result.bitmap >> header.instance & 1:
+            if result.phv[base:base + header.length] != reference.phv[header.base:header.base + header.length]:
+                return f"{name} bytes"
+    if any(result.phv[b] != reference.phv[b] for b in range(len(result.phv)) if b not in moved):
+        return "bytes outside the moved headers"
+    return None
+
+
 def parse(entries, frame, tuser, standard, full_frame=None):
     result = prs_scapy.walk_graph(entries, frame, tuser)
+    reference = result
+    if standard and LAYOUT != HEADERS:
+        reference = prs_scapy.walk_graph(graph_data.build_graph(), frame, tuser)
+        problem = moved_parse_problem(result, reference)
+        if problem:
+            raise Failure(f"the route graph walk differs from the standard one in its {problem}")
     if standard:
         expected, _ = prs_scapy.expected_from_scapy(frame, full_frame or frame, tuser)
-        if expected.fields() != result.fields():
+        if expected.fields() != reference.fields():
             raise Failure("the graph walk disagrees with scapy's dissection")
     return result
 
@@ -203,6 +304,7 @@ class Packet:
         self.output = b""
         self.out_tuser = 0
         self.check_tshark = False
+        self.stage = (KIND_BYPASS, 0, 0)
 
 
 def expected_action(frame, action):
@@ -215,7 +317,7 @@ def rewrite_spec(action, target, parse_result):
     """Program for a rewritten packet, decided from the parse of the expected output."""
     action = action.split()[0]
     bitmap = target.bitmap
-    ihl = target.phv[HEADERS["ipv4"].base] & 15 if present(bitmap, "ipv4") else None
+    ihl = target.phv[LAYOUT["ipv4"].base] & 15 if present(bitmap, "ipv4") else None
     ip4a = action in IP4_ACTIONS and ihl is not None
     ip4b = action == "vxlan_encap_routed" and bool(present(bitmap, "inner_ipv4"))
     udp = None
@@ -234,11 +336,11 @@ def computed_bytes(spec):
     """PHV bytes that the deparser writes itself and the match-action model leaves alone."""
     skip = set()
     if spec.ip4a:
-        skip |= {HEADERS["ipv4"].base + 10, HEADERS["ipv4"].base + 11}
+        skip |= {LAYOUT["ipv4"].base + 10, LAYOUT["ipv4"].base + 11}
     if spec.ip4b:
-        skip |= {HEADERS["inner_ipv4"].base + 10, HEADERS["inner_ipv4"].base + 11}
+        skip |= {LAYOUT["inner_ipv4"].base + 10, LAYOUT["inner_ipv4"].base + 11}
     if spec.udp:
-        skip |= {HEADERS["udp"].base + 6, HEADERS["udp"].base + 7}
+        skip |= {LAYOUT["udp"].base + 6, LAYOUT["udp"].base + 7}
     return skip
 
 
@@ -284,7 +386,12 @@ def plan(packet, entries, standard, full_frame=None):
     packet.out_tuser = int(packet.tuser or len(header) > HDR_MAX)
     packet.check_tshark = packet.action != "fwd"
 
-    # Edits against the parser's PHV
+    note_edits(packet, target, spec)
+
+
+def note_edits(packet, target, spec):
+    """Edits against the parser's PHV that turn it into the PHV of the expected output."""
+    got = packet.parse
     packet.set_bits = target.bitmap & ~got.bitmap
     packet.clear_bits = got.bitmap & ~target.bitmap
     skip = computed_bytes(spec)
@@ -305,14 +412,14 @@ def plan_flagged(packet, words, output):
     """Headers pushed and popped by the program's own flags, with lengths grown by the deparser."""
     got = packet.parse
     phv = bytearray(got.phv)
-    ihl = phv[HEADERS["ipv4"].base] & 15 if present(got.bitmap, "ipv4") else None
+    ihl = phv[LAYOUT["ipv4"].base] & 15 if present(got.bitmap, "ipv4") else None
     tags = present(got.bitmap, "vlan0") + present(got.bitmap, "vlan1")
-    type_field = 12 if tags == 0 else HEADERS["vlan0"].base + 2
+    type_field = LAYOUT["eth"].base + 12 if tags == 0 else LAYOUT["vlan0"].base + 2
 
     if words[0] == "shim_push":
         if ihl != 5 or not present(got.bitmap, "udp") or present(got.bitmap, "vxlan"):
             raise Failure("shim_push needs IPv4 without options and plain UDP")
-        udp = HEADERS["udp"].base
+        udp = LAYOUT["udp"].base
         old_port = word_at(phv, udp + 2)
         phv[udp + 2:udp + 4] = gdp_scapy.PORT_SHIM.to_bytes(2, "big")
         phv[SHIM_BASE:SHIM_BASE + 8] = (old_port.to_bytes(2, "big") + (8).to_bytes(2, "big")
@@ -344,7 +451,7 @@ def plan_flagged(packet, words, output):
     grown = bytearray(phv)
     if spec.lengths:
         for name in ("ipv4", "udp"):
-            field = HEADERS[name].base + (2 if name == "ipv4" else 4)
+            field = LAYOUT[name].base + (2 if name == "ipv4" else 4)
             grown[field:field + 2] = ((word_at(grown, field) + 8) & 0xFFFF).to_bytes(2, "big")
     header = bytearray(emit(spec, grown, got.bitmap))
     expected = bytearray(output[:len(header)])
@@ -384,6 +491,159 @@ def number_programs(packets):
     for program in range(16):
         programs.setdefault(program, spec_of_program(program))
     return programs, numbers
+
+
+# Match-action stage
+
+
+def container(address, width):
+    """Number of the container of the given width whose first byte is at address."""
+    if width == 8 and 0 <= address < 32:
+        return address
+    if width == 16 and 32 <= address < 96 and address % 2 == 0:
+        return 32 + (address - 32) // 2
+    if width == 32 and 96 <= address < 224 and address % 4 == 0:
+        return 64 + (address - 96) // 4
+    raise Failure(f"no {width}-bit container starts at PHV byte {address}")
+
+
+def crc(key, width, poly):
+    value = 0
+    for bit in range(127, -1, -1):
+        feedback = (value >> (width - 1) & 1) ^ (key >> bit & 1)
+        value = value << 1 & ((1 << width) - 1)
+        if feedback:
+            value ^= poly
+    return value
+
+
+def check_row_hashes():
+    """Compare the row hashes with the vectors that crcmod wrote."""
+    count = 0
+    with open(os.path.join(CASES, "ma_hash_vectors.txt")) as handle:
+        for line in handle:
+            fields = line.split("#", 1)[0].split()
+            if len(fields) < 3:
+                continue
+            key = int(fields[0], 16)
+            for way in (0, 1):
+                if crc(key, 8, ROW_POLY[way]) != int(fields[1 + way], 16):
+                    raise Failure(f"row hash of way {way} wrong for key {fields[0]}")
+            count += 1
+    print(f"gen: row hashes agree with {count} vectors")
+
+
+def mac_word(text, first):
+    return int.from_bytes(bytes.fromhex(text.replace(":", ""))[first:first + 4], "big")
+
+
+def action_writes(number, ops, program):
+    """Staging writes and COMMIT of one action word, with both flow counters."""
+    ipv4 = ROUTE_BASES["ipv4"]
+    writes = []
+    for j, (op, byte_en, dest, src_a, const) in enumerate(ops):
+        writes.append((MA_ACT_OP + 8 * j, op | byte_en << 4 | dest << 8 | src_a << 16))
+        writes.append((MA_ACT_CONST + 8 * j, const))
+    meta = 1 << 31 | (program << 4 | 1 if program is not None else 0)
+    writes += [(MA_ACT_META, meta), (MA_ACT_SET, 0), (MA_ACT_CLEAR, 0)]
+
+    # Packets in array 0, bytes in array 1 with the carry into hi
+    writes += [(MA_SALU_CTRL, 1 | OPND_CONST << 8 | OUT_ZERO << 24), (MA_SALU_UPDATE, UPD_INC),
+               (MA_SALU_CONST, 0)]
+    length = container(ipv4 + 2, 16)
+    writes += [(MA_SALU_CTRL + 16, 1 | length << 16 | OUT_ZERO << 24),
+               (MA_SALU_UPDATE + 16, UPD_ADD | UPD_CARRY << 8), (MA_SALU_CONST + 16, 0)]
+    writes.append((MA_ACT_CMD, number))
+    return writes
+
+
+def stage_writes(route, route_program):
+    """Stage configuration in the shadow bank, then SWAP with ENABLE."""
+    writes = []
+    if not route:
+        # A gateway value outside the mask makes every PHV bypass
+        writes += [(MA_GW_MASK, 0), (MA_GW_VALUE, 1)]
+        writes.append((MA_CTRL, 3))
+        return writes
+
+    eth, ipv4, l4 = ROUTE_BASES["eth"], ROUTE_BASES["ipv4"], ROUTE_BASES["udp"]
+    ttl = container(ipv4 + 8, 16)
+    key_sel = (container(ipv4 + 12, 32) | container(ipv4 + 16, 32) << 8 | container(l4, 32) << 16
+               | ttl << 24)
+    ipv4_bit = 1 << HEADERS["ipv4"].instance
+    writes += [(MA_KEY_SEL, key_sel), (MA_GW_MASK, ipv4_bit), (MA_GW_VALUE, ipv4_bit),
+               (MA_DEFAULT_ACTION, MISS_ACTION), (MA_DEFAULT_DATA, 0)]
+    for word, (match, register) in enumerate(((0, 0xFFFFFFFF), (0xFFFFFFFF, 0xFFFFFFFF),
+                                              (0, 0xFFFFFFFF), (0, 0xFF))):
+        writes += [(MA_MATCH_MASK + 4 * word, match), (MA_REG_MASK + 4 * word, register)]
+
+    # Next hop rewrite and TTL decrement, then the miss action with no rewrite
+    for number, (destination, source) in NEXT_HOPS.items():
+        addresses = destination + ":" + source
+        ops = [(OP_SET, 0xF, container(eth + 4 * j, 32), NO_CONTAINER, mac_word(addresses, 4 * j))
+               for j in range(3)]
+        ops.append((OP_SUB, 0b10, ttl, ttl, 0x0100))
+        writes += action_writes(number, ops, route_program)
+    idle = [(OP_NONE, 0, NO_CONTAINER, NO_CONTAINER, 0)] * 4
+    writes += action_writes(MISS_ACTION, idle, None)
+
+    # Rows valid in bank 1, the bank that the SWAP makes active
+    taken = set()
+    for address, (number, way) in ROUTES.items():
+        destination = int(ipaddress.IPv4Address(address))
+        row = crc(destination << 64, 8, ROW_POLY[way])
+        if (way, row) in taken:
+            raise Failure(f"route {address} lands on a row already taken")
+        taken.add((way, row))
+        writes += [(MA_ROW_KEY + 4 * word, value) for word, value in enumerate((0, destination, 0, 0))]
+        writes += [(MA_ROW_ACTION, number | 1 << 9), (MA_ROW_DATA, 0), (MA_ROW_CMD, row | way << 8)]
+    writes.append((MA_CTRL, 3))
+    return writes
+
+
+def flow_key(layered):
+    """Register key of the stage: addresses, ports and protocol."""
+    ip = layered[IP]
+    l4 = gdp_scapy.first_l4(layered)
+    if l4 is None:
+        raise Failure("a routed packet needs UDP or TCP for its flow key")
+    return (int(ipaddress.IPv4Address(ip.src)) << 96 | int(ipaddress.IPv4Address(ip.dst)) << 64
+            | l4.sport << 48 | l4.dport << 32 | ip.proto)
+
+
+def plan_route(packet, entries, standard, full_frame=None):
+    """Plan a packet through the route configuration: hit, miss or bypass."""
+    plan(packet, entries, standard, full_frame)
+    got = packet.parse
+    if got.cause or not present(got.bitmap, "ipv4"):
+        return
+    layered = Ether(packet.frame)
+    key = flow_key(layered)
+    length = layered[IP].len
+    hop = ROUTES.get(layered[IP].dst)
+    if hop is None:
+        packet.action = "miss"
+        packet.stage = (KIND_MISS, key, length)
+        return
+
+    # Next hop addresses and TTL from scapy, the IPv4 checksum from the deparser
+    number = hop[0]
+    layered.dst, layered.src = NEXT_HOPS[number]
+    gdp_scapy.decrement_hops(layered)
+    output = raw(Ether(gdp_scapy.rebuild(layered)))
+    target = parse(entries, output, 0, standard)
+    header = emit(ROUTE_SPEC, target.phv, target.bitmap)
+    if target.cause or header != output[:target.offset] or output[target.offset:] != packet.frame[got.offset:]:
+        raise Failure("the route program cannot emit this packet, which needs IPv4 without options")
+    packet.action = f"route {number}"
+    packet.spec = ROUTE_SPEC
+    packet.keep_program = False
+    packet.output = output
+    packet.out_tuser = packet.tuser
+    packet.check_tshark = True
+    packet.edits = []
+    note_edits(packet, target, ROUTE_SPEC)
+    packet.stage = (KIND_HIT, key, length)
 
 
 # Case lists
@@ -426,6 +686,7 @@ def patch(frame, text):
 
 
 def directed_packets(suite, settings, cases, entries, standard):
+    planner = plan_route if settings.get("stage") == "route" else plan
     packets = []
     for index, case in enumerate(cases):
         rng = random.Random(f"joined_{suite}:{case.name}")
@@ -437,7 +698,7 @@ def directed_packets(suite, settings, cases, entries, standard):
             if "cut" in case.options:
                 frame = full_frame[: int(case.options["cut"])]
             packet = Packet(case.name, frame, int(case.options.get("tuser", "0")), case.action)
-            plan(packet, entries, standard and "set" not in case.options, full_frame)
+            planner(packet, entries, standard and "set" not in case.options, full_frame)
         except ERRORS as failure:
             raise Failure(f"case {case.name}: {failure}")
         packets.append(packet)
@@ -493,7 +754,7 @@ def report(index, total, packet):
 # Case directory
 
 
-def write_directory(out, packets, inputs, prs_writes, programs, numbers):
+def write_directory(out, packets, inputs, prs_writes, programs, numbers, ma_writes):
     os.makedirs(out, exist_ok=True)
     gdp_scapy.write_pcap(os.path.join(out, "input.pcap"), inputs)
     gdp_scapy.write_pcap(os.path.join(out, "expected.pcap"), [p.output for p in packets])
@@ -509,6 +770,8 @@ def write_directory(out, packets, inputs, prs_writes, programs, numbers):
                 handle.write(f"W {address:03x} {data:08x}\n")
         handle.write(f"W {REG_SWAP:03x} 00000001\n")
         handle.write(f"W {REG_CTRL:03x} 00000001\n")
+    with open(os.path.join(out, "ma_regs.txt"), "w") as handle:
+        handle.writelines(f"W {address:03x} {data:08x}\n" for address, data in ma_writes)
 
     # Expected parse and match-action work per packet
     with open(os.path.join(out, "packets.txt"), "w") as handle:
@@ -520,6 +783,8 @@ def write_directory(out, packets, inputs, prs_writes, programs, numbers):
             edits = "".join(f"{address:02x}{value:02x}" for address, value in packet.edits) or "-"
             handle.write(f"M {index} {packet.tuser} {packet.set_bits:08x} {packet.clear_bits:08x} "
                          f"{program} {len(packet.edits)} {edits}\n")
+            kind, key, length = packet.stage
+            handle.write(f"R {index} {kind} {key:032x} {length}\n")
     with open(os.path.join(out, "outcome.txt"), "w") as handle:
         for index, packet in enumerate(packets):
             handle.write(f"{index} {len(packet.output)} {packet.out_tuser} {int(packet.check_tshark)} "
@@ -529,8 +794,16 @@ def write_directory(out, packets, inputs, prs_writes, programs, numbers):
 def command_gen(arguments):
     print(f"gen: suite {arguments.suite} into {arguments.out}")
     settings, cases = read_suite(arguments.suite)
-    standard = settings.get("graph", "standard") == "standard"
-    entries = graph_data.build_graph() if standard else test_graph()
+    graph = settings.get("graph", "standard")
+    standard = graph in ("standard", "route")
+    route = settings.get("stage") == "route"
+    if graph == "route":
+        use_route_layout()
+        entries = route_graph()
+    else:
+        entries = graph_data.build_graph() if standard else test_graph()
+    if route:
+        check_row_hashes()
     prs_writes = graph_data.apb_writes(entries)
     print(f"gen: {settings.get('graph', 'standard')} graph of {len(entries)} entries")
 
@@ -541,7 +814,11 @@ def command_gen(arguments):
     programs, numbers = number_programs(packets)
     for spec, number in sorted(numbers.items(), key=lambda item: item[1]):
         print(f"gen: program {number}: {spec}")
-    write_directory(arguments.out, packets, inputs, prs_writes, programs, numbers)
+    ma_writes = stage_writes(route, numbers.get(ROUTE_SPEC))
+    kinds = [packet.stage[0] for packet in packets]
+    print(f"gen: stage {'route' if route else 'bypass'}, {kinds.count(KIND_HIT)} hits, "
+          f"{kinds.count(KIND_MISS)} misses, {kinds.count(KIND_BYPASS)} bypasses, {len(ma_writes)} writes")
+    write_directory(arguments.out, packets, inputs, prs_writes, programs, numbers, ma_writes)
     print(f"gen: wrote {len(packets)} packets, {len(programs)} programs")
 
     # Check the rewritten expected packets with tshark

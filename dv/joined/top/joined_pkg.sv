@@ -11,10 +11,32 @@ package joined_pkg;
   import prs_model_pkg::prs_result_t;
   import prs_model_pkg::prs_result_diff;
   import prs_tb_pkg::phv_sample;
+  import ma_model_pkg::ma_model;
+  import ma_model_pkg::ma_phv_t;
+  import ma_model_pkg::ma_phv_diff;
+  import ma_model_pkg::ma_ra_addr;
+  import ma_model_pkg::MA_STATUS_CLEARING;
+  import ma_model_pkg::MA_STATUS_IDLE;
+  import ma_model_pkg::MA_STATUS_RA_BUSY;
+  import ma_model_pkg::MA_ERR_INPUT_ERROR;
 
   localparam int BUFFER_MIN = 32;
   localparam int HANG_LIMIT = 20000;
   localparam int KEEP_PROGRAM = 16;
+
+  // Stage outcome of a packet, as the R lines give it
+  localparam int STAGE_BYPASS = 0;
+  localparam int STAGE_HIT = 1;
+  localparam int STAGE_MISS = 2;
+
+  // Array 1 words start just under the carry to make hi count
+  localparam bit [31:0] PRELOAD_LO = 32'hFFFF_E000;
+
+  typedef enum {
+    TO_PARSER,
+    TO_DEPARSER,
+    TO_STAGE
+  } target_e;
 
   // One packet: its frame, the parse it should get and the match-action work on it
   class joined_case;
@@ -36,6 +58,80 @@ package joined_pkg;
     bit           [ 7:0] edit_address[  $];
     bit           [ 7:0] edit_value  [  $];
     string               action             = "fwd";
+    int                  stage_kind         = STAGE_BYPASS;
+    bit           [127:0] flow_key;
+    int unsigned         ip_length;
+  endclass
+
+  // APB requester, for the parser and for the stage
+  class joined_apb #(
+      type IF = virtual prs_if
+  );
+    IF     vif;
+    string name;
+
+    function new(IF vif, string name);
+      this.vif = vif;
+      this.name = name;
+    endfunction
+
+    function void idle();
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+      vif.pprot = '0;
+    endfunction
+
+    task transfer(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                  output bit error);
+      int unsigned cycles = 0;
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = wdata;
+      vif.pstrb = write ? 4'hF : 4'h0;
+      vif.pprot = 3'd0;
+      @(posedge vif.clk);
+      #1;
+      vif.penable = 1'b1;
+      forever begin
+        @(negedge vif.clk);
+        if (vif.pready === 1'b1) begin
+          rdata = vif.prdata;
+          error = vif.pslverr;
+          break;
+        end
+        if (++cycles > 1000) begin
+          tally(1'b0, $sformatf("%s APB access to %03x never completed", name, addr));
+          rdata = 0;
+          error = 1'b1;
+          break;
+        end
+        @(posedge vif.clk);
+        #1;
+      end
+      @(posedge vif.clk);
+      #1;
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data);
+      bit error;
+      transfer(1'b0, addr, 32'd0, data, error);
+      tally(!error, $sformatf("%s APB read %03x ended with pslverr", name, addr));
+    endtask
+
+    task write(bit [11:0] addr, bit [31:0] data);
+      bit [31:0] rdata;
+      bit        error;
+      transfer(1'b1, addr, data, rdata, error);
+      tally(!error, $sformatf("%s APB write %03x %08x ended with pslverr", name, addr, data));
+    endtask
   endclass
 
   // Beat k of a frame as the MAC sends it, zero in the lanes past its end
@@ -238,7 +334,7 @@ package joined_pkg;
       this.phv = phv;
     endfunction
 
-    function bit busy();
+    virtual function bit busy();
       return sent.size() > 0;
     endfunction
 
@@ -291,7 +387,7 @@ package joined_pkg;
       phv.queue.push_back(item);
     endfunction
 
-    task run();
+    virtual task run();
       forever begin
         @(negedge jif.clk);
         if (jif.rst_n !== 1'b1) begin
@@ -316,78 +412,191 @@ package joined_pkg;
     endtask
   endclass
 
-  // Both blocks, with the deparser's own bench on the deparser side
-  class joined_bench;
-    virtual prs_if jif;
-    gdp_bench      dp;
-    joined_mac     mac;
-    joined_buffer  buffer;
-    joined_ma      ma;
-    joined_case    cases         [$];
-    gdp_packet     inputs        [$];
-    string         test_name;
-    string         cases_dir;
-    int unsigned   seed;
-    int unsigned   last_progress;
-    int unsigned   max_cycles         = 3000000;
 
-    function new(virtual prs_if jif, virtual gdp_if vif);
+  // Stage between the parser's and the deparser's PHV ports
+  class joined_stage extends joined_ma;
+    virtual joined_if       link;
+    gdp_bench               dp;
+    joined_case             in_stage    [$];
+    int unsigned            gap_percent;
+    int unsigned            gap_max          = 4;
+    int unsigned            gap;
+    int unsigned            gap_cycles;
+    int unsigned            taken;
+
+    function new(virtual prs_if jif, virtual joined_if link, gdp_bench dp);
+      super.new(jif, dp.phv);
+      this.link = link;
+      this.dp = dp;
+    endfunction
+
+    virtual function bit busy();
+      return sent.size() > 0 || in_stage.size() > 0;
+    endfunction
+
+    // Parse plus the edits, bits and program that the packet's line expects of the stage
+    static function ma_phv_t expected_out(joined_case c);
+      ma_phv_t phv;
+      for (int b = 0; b < 224; b++) phv.data[8*b+:8] = c.phv[b];
+      foreach (c.edit_address[e]) phv.data[8*c.edit_address[e]+:8] = c.edit_value[e];
+      phv.bitmap = (c.bitmap | c.set_bits) & ~c.clear_bits;
+      phv.prog = (c.new_prog == KEEP_PROGRAM) ? c.prog : 4'(c.new_prog);
+      phv.offset = c.offset;
+      phv.l4_csum = c.l4_csum;
+      phv.l4_sum = c.l4_sum;
+      phv.error = c.error;
+      return phv;
+    endfunction
+
+    function void take_in();
+      joined_case c;
+      if (sent.size() == 0) begin
+        tally(1'b0, "parser PHV with no packet sent");
+        return;
+      end
+      c = sent.pop_front();
+      if (c.has_parse) check(c);
+      if (jif.phv_error === 1'b1) parse_errors++;
+      causes |= jif.phv_cause;
+      in_stage.push_back(c);
+    endfunction
+
+    // Check the stage's PHV and hand it, as it left, to the deparser's model
+    function void take_out();
+      joined_case c;
+      ma_phv_t    seen;
+      gdp_txn     txn = new();
+      tb_item     item;
+      gdp_expect  exp;
+      string      detail;
+      if (in_stage.size() == 0) begin
+        tally(1'b0, "stage PHV with no packet inside");
+        return;
+      end
+      c = in_stage.pop_front();
+      seen.data = link.out_data;
+      seen.bitmap = link.out_bitmap;
+      seen.prog = link.out_prog;
+      seen.offset = link.out_offset;
+      seen.l4_csum = link.out_l4_csum;
+      seen.l4_sum = link.out_l4_sum;
+      seen.error = link.out_error;
+      detail = ma_phv_diff(expected_out(c), seen);
+      tally(detail == "", $sformatf("stage PHV of packet %0d ('%s'): %s", c.index, c.action, detail));
+      taken++;
+
+      for (int b = 0; b < 224; b++) txn.phv[b] = link.out_data[8*b+:8];
+      txn.bitmap = link.out_bitmap;
+      txn.prog = link.out_prog;
+      txn.offset = link.out_offset;
+      txn.l4_csum = link.out_l4_csum;
+      txn.l4_sum = link.out_l4_sum;
+      txn.pkt = c.frame;
+      txn.in_tuser = c.tuser;
+      txn.action = c.action;
+      item = new(txn);
+      item.index = c.index;
+      item.build();
+      item.release_beats();
+      dp.model.settle(now_cycle);
+      exp = dp.model.predict(item, now_cycle);
+      dp.board.add(exp);
+    endfunction
+
+    // Raise input gaps and output backpressure only after a transfer, to avoid withdrawing
+    // a PHV that is already offered
+    virtual task run();
+      forever begin
+        @(negedge jif.clk);
+        if (jif.rst_n !== 1'b1) begin
+          hold = 0;
+          gap  = 0;
+        end else begin
+          if (link.in_valid === 1'b1 && link.in_ready === 1'b1) begin
+            take_in();
+            if (stall_percent != 0 && chance(stall_percent)) begin
+              hold = urange(stall_min, stall_max);
+              spans++;
+            end
+          end
+          if (link.out_valid === 1'b1 && link.out_ready === 1'b1) begin
+            take_out();
+            if (gap_percent != 0 && chance(gap_percent)) gap = urange(1, gap_max);
+          end
+        end
+
+        @(posedge jif.clk);
+        #2;
+        if (hold > 0) begin
+          hold--;
+          held_cycles++;
+        end
+        link.in_hold = hold > 0;
+        link.out_hold = gap > 0;
+        if (gap > 0) begin
+          gap--;
+          gap_cycles++;
+        end
+      end
+    endtask
+  endclass
+
+  // Parser, stage and deparser, with the deparser's own bench on the deparser side
+  class joined_bench;
+    virtual prs_if                 jif;
+    virtual joined_if              link;
+    gdp_bench                      dp;
+    joined_mac                     mac;
+    joined_buffer                  buffer;
+    joined_ma                      ma;
+    joined_stage                   stage;
+    joined_apb #(virtual prs_if)   prs_apb;
+    joined_apb #(virtual joined_if) ma_apb;
+    joined_case                    cases         [$];
+    gdp_packet                     inputs        [$];
+    string                         test_name;
+    string                         cases_dir;
+    string                         path;
+    bit                            stage_path;
+    int unsigned                   seed;
+    int unsigned                   last_progress;
+    int unsigned                   max_cycles         = 3000000;
+    bit                    [ 63:0] preload       [int];
+
+    function new(virtual prs_if jif, virtual gdp_if vif, virtual joined_if link);
       this.jif = jif;
+      this.link = link;
       dp = new(vif);
       mac = new(jif);
       buffer = new(jif, vif);
-      ma = new(jif, dp.phv);
+      prs_apb = new(jif, "parser");
+      ma_apb = new(link, "stage");
       dp.board.keep_outputs = 1'b1;
+    endfunction
+
+    // Pick the PHV path before anything runs
+    function void choose_path();
+      if (!$value$plusargs("PATH=%s", path)) path = "stage";
+      stage_path = path != "model";
+      if (stage_path) begin
+        stage = new(jif, link, dp);
+        ma = stage;
+      end else begin
+        ma = new(jif, dp.phv);
+      end
+      link.stage_path = stage_path;
     endfunction
 
     function bit busy();
       return mac.busy() || buffer.busy() || ma.busy() || dp.phv.busy() || dp.board.pending.size() > 0;
     endfunction
 
-    // Parser APB access
-    task prs_transfer(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
-                      output bit error);
-      int unsigned cycles = 0;
-      jif.psel = 1'b1;
-      jif.penable = 1'b0;
-      jif.pwrite = write;
-      jif.paddr = addr;
-      jif.pwdata = wdata;
-      jif.pstrb = write ? 4'hF : 4'h0;
-      jif.pprot = 3'd0;
-      @(posedge jif.clk);
-      #1;
-      jif.penable = 1'b1;
-      forever begin
-        @(negedge jif.clk);
-        if (jif.pready === 1'b1) begin
-          rdata = jif.prdata;
-          error = jif.pslverr;
-          break;
-        end
-        if (++cycles > 1000) begin
-          tally(1'b0, $sformatf("parser APB access to %03x never completed", addr));
-          rdata = 0;
-          error = 1'b1;
-          break;
-        end
-        @(posedge jif.clk);
-        #1;
-      end
-      @(posedge jif.clk);
-      #1;
-      jif.psel = 1'b0;
-      jif.penable = 1'b0;
-    endtask
-
     task prs_read(bit [11:0] addr, output bit [31:0] data);
-      bit error;
-      prs_transfer(1'b0, addr, 32'd0, data, error);
-      tally(!error, $sformatf("parser APB read %03x ended with pslverr", addr));
+      prs_apb.read(addr, data);
     endtask
 
-    // Replay a file of register writes on either block
-    task load_writes(string name, bit parser);
+    // Replay a file of register writes on one block
+    task load_writes(string name, target_e target);
       int           fd = $fopen({cases_dir, "/", name}, "r");
       string        line;
       bit    [11:0] addr;
@@ -403,8 +612,11 @@ package joined_pkg;
           line, fd
       ) > 0) begin
         if ($sscanf(line, "W %h %h", addr, data) != 2) continue;
-        if (parser) prs_transfer(1'b1, addr, data, rdata, error);
-        else dp.apb.write_error(addr, data, 4'hF, error);
+        case (target)
+          TO_PARSER: prs_apb.transfer(1'b1, addr, data, rdata, error);
+          TO_STAGE: ma_apb.transfer(1'b1, addr, data, rdata, error);
+          default: dp.apb.write_error(addr, data, 4'hF, error);
+        endcase
         if (error)
           tally(1'b0, $sformatf("%s: write %03x %08x ended with pslverr", name, addr, data));
         count++;
@@ -413,7 +625,7 @@ package joined_pkg;
       $display("load: %0d writes from %s", count, name);
     endtask
 
-    // Expected parses and match-action work
+    // Expected parses, match-action work and stage outcomes
     function bit read_packets();
       int    fd = $fopen({cases_dir, "/packets.txt"}, "r");
       string line;
@@ -468,11 +680,28 @@ package joined_pkg;
             c.edit_address.push_back(8'(text.substr(4 * e, 4 * e + 1).atohex()));
             c.edit_value.push_back(8'(text.substr(4 * e + 2, 4 * e + 3).atohex()));
           end
+        end else if (line[0] == "R") begin
+          void'($sscanf(line, "R %d %d %h %d", index, c.stage_kind, c.flow_key, c.ip_length));
         end
       end
       $fclose(fd);
+      read_actions();
       $display("load: %0d packets from packets.txt", cases.size());
       return cases.size() > 0;
+    endfunction
+
+    // Action names, for the reports only
+    function void read_actions();
+      int    fd = $fopen({cases_dir, "/actions.txt"}, "r");
+      string line;
+      int    index = 0;
+      if (fd == 0) return;
+      while ($fgets(line, fd) > 0 && index < cases.size()) begin
+        while (line.len() > 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == "\r"))
+          line = line.substr(0, line.len() - 2);
+        cases[index++].action = line;
+      end
+      $fclose(fd);
     endfunction
 
     // Print when each packet passes each port, with +TIMING
@@ -495,10 +724,10 @@ package joined_pkg;
           beat[1] = jif.m_tlast ? 0 : beat[1] + 1;
           if (jif.m_tlast) count[1]++;
         end
-        if (jif.phv_valid === 1'b1 && jif.phv_ready) begin
+        if (jif.phv_valid === 1'b1 && link.prs_ready === 1'b1) begin
           $display("timing %0d: packet %0d parser PHV taken", now_cycle, count[2]++);
         end
-        if (dp.vif.phv_valid && dp.vif.phv_ready === 1'b1) begin
+        if (link.dp_valid === 1'b1 && link.dp_ready === 1'b1) begin
           $display("timing %0d: packet %0d deparser PHV taken", now_cycle, count[3]++);
         end
         if (dp.vif.s_tvalid && dp.vif.s_tready === 1'b1) begin
@@ -515,7 +744,7 @@ package joined_pkg;
       end
     endtask
 
-    // Watch both blocks for progress and for outputs in reset
+    // Watch the blocks for progress and for outputs in reset
     task monitor();
       forever begin
         @(negedge jif.clk);
@@ -524,11 +753,17 @@ package joined_pkg;
               jif.pready !== 1'b0) begin
             tally(1'b0, "parser handshake outputs not low in reset");
           end
+          if (link.in_ready !== 1'b0 || link.out_valid !== 1'b0 || link.pready !== 1'b0 ||
+              link.pslverr !== 1'b0 || link.prdata !== '0) begin
+            tally(1'b0, "stage outputs not low in reset");
+          end
           last_progress = now_cycle;
           continue;
         end
         if (!busy() || ma.hold > 0 || (jif.s_tvalid && jif.s_tready === 1'b1) ||
-            (jif.m_tvalid === 1'b1 && jif.m_tready) || (jif.phv_valid === 1'b1 && jif.phv_ready) ||
+            (jif.m_tvalid === 1'b1 && jif.m_tready) ||
+            (jif.phv_valid === 1'b1 && link.prs_ready === 1'b1) ||
+            (link.dp_valid === 1'b1 && link.dp_ready === 1'b1) ||
             (dp.vif.s_tvalid && dp.vif.s_tready === 1'b1) ||
             (dp.vif.m_tvalid === 1'b1 && dp.vif.m_tready)) begin
           last_progress = now_cycle;
@@ -541,10 +776,13 @@ package joined_pkg;
                 ));
           $display(
               "      parser s %b%b m %b%b phv %b%b, buffer %0d beats, MAC queue %0d, MA queue %0d",
-              jif.s_tvalid, jif.s_tready, jif.m_tvalid, jif.m_tready, jif.phv_valid, jif.phv_ready,
-              buffer.data_q.size(), mac.queue.size(), ma.sent.size());
+              jif.s_tvalid, jif.s_tready, jif.m_tvalid, jif.m_tready, jif.phv_valid,
+              link.prs_ready, buffer.data_q.size(), mac.queue.size(), ma.sent.size());
+          if (stage_path)
+            $display("      stage in %b%b out %b%b, %0d PHVs inside", link.in_valid, link.in_ready,
+                     link.out_valid, link.out_ready, stage.in_stage.size());
           $display("      deparser phv %b%b s %b%b m %b%b, %0d PHVs queued, %0d packets pending",
-                   dp.vif.phv_valid, dp.vif.phv_ready, dp.vif.s_tvalid, dp.vif.s_tready,
+                   link.dp_valid, link.dp_ready, dp.vif.s_tvalid, dp.vif.s_tready,
                    dp.vif.m_tvalid, dp.vif.m_tready, dp.phv.queue.size(), dp.board.pending.size());
           dp.finish();
         end
@@ -558,6 +796,9 @@ package joined_pkg;
       jif.s_tkeep = '0;
       jif.m_tready = 1'b0;
       jif.phv_ready = 1'b0;
+      link.in_hold = 1'b0;
+      link.out_hold = 1'b0;
+      ma_apb.idle();
       mac.drive_idle();
       dp.vif.rst_n = 1'b0;
       dp.apb.idle();
@@ -584,6 +825,122 @@ package joined_pkg;
       dp.step(1);
     endtask
 
+    // Read the stage ID and wait for the clear sweep
+    task stage_bring_up();
+      bit [31:0]   value;
+      int unsigned polls = 0;
+      ma_apb.read(gdp_ma_pkg::MA_ID, value);
+      tally(value == gdp_ma_pkg::MA_ID_VALUE, $sformatf("stage ID %08x", value));
+      ma_apb.read(gdp_ma_pkg::MA_STATUS, value);
+      tally(value[MA_STATUS_CLEARING], $sformatf(
+            "stage STATUS %02x just after reset, CLEARING expected", value));
+      while (value[MA_STATUS_CLEARING] && polls++ < 1000) ma_apb.read(gdp_ma_pkg::MA_STATUS, value);
+      tally(!value[MA_STATUS_CLEARING], "stage STATUS.CLEARING never cleared");
+      $display("stage: clear sweep over after %0d STATUS reads, cycle %0d", polls, now_cycle);
+    endtask
+
+    // Read or write one array word
+    task array_access(bit write, bit array, bit [8:0] index, bit [63:0] wdata,
+                      output bit [63:0] rdata);
+      bit [31:0]   value;
+      int unsigned polls = 0;
+      ma_apb.write(gdp_ma_pkg::MA_RA_ADDR, ma_ra_addr(array, index));
+      if (write) begin
+        ma_apb.write(gdp_ma_pkg::MA_RA_WDATA_LO, wdata[31:0]);
+        ma_apb.write(gdp_ma_pkg::MA_RA_WDATA_HI, wdata[63:32]);
+      end
+      ma_apb.write(gdp_ma_pkg::MA_RA_CMD, {31'd0, write});
+      do ma_apb.read(gdp_ma_pkg::MA_STATUS, value); while (value[MA_STATUS_RA_BUSY] && polls++ < 1000);
+      tally(!value[MA_STATUS_RA_BUSY], $sformatf("array %0d word %0d access never completed", array,
+                                                  index));
+      rdata = '0;
+      if (!write) begin
+        ma_apb.read(gdp_ma_pkg::MA_RA_RDATA_LO, value);
+        rdata[31:0] = value;
+        ma_apb.read(gdp_ma_pkg::MA_RA_RDATA_HI, value);
+        rdata[63:32] = value;
+      end
+    endtask
+
+    // Start every array 1 word that a flow uses near the carry
+    task preload_arrays();
+      bit [63:0] unused;
+      foreach (cases[i]) begin
+        bit [8:0] index = ma_model::hash_reg(1, cases[i].flow_key);
+        if (cases[i].stage_kind == STAGE_BYPASS || preload.exists(index)) continue;
+        preload[index] = {23'd0, index, PRELOAD_LO + 32'(index) * 7};
+        array_access(1'b1, 1'b1, index, preload[index], unused);
+      end
+      $display("stage: %0d array 1 words preloaded", preload.size());
+    endtask
+
+    // Read back array words and compare them, with one word that no flow touched
+    task check_words(bit array, bit [63:0] words[int]);
+      bit [63:0]   word;
+      int unsigned untouched = 0;
+      while (words.exists(untouched) || (array && preload.exists(untouched))) untouched++;
+      words[untouched] = '0;
+      foreach (words[index]) begin
+        array_access(1'b0, array, 9'(index), '0, word);
+        tally(word == words[index], $sformatf("array %0d word %0d is %016x, expected %016x", array,
+                                              index, word, words[index]));
+      end
+      $display("stage: %0d words of array %0d read back", words.size(), array);
+    endtask
+
+    // Compare counters, ERR_STATUS and array words with the test's own sums
+    task check_stage();
+      bit [31:0]   value;
+      bit [63:0]   packet_words[int];
+      bit [63:0]   byte_words  [int];
+      int unsigned count       [3];
+      bit          any_error;
+
+      foreach (cases[i]) begin
+        joined_case c = cases[i];
+        bit [8:0]   packets_index = ma_model::hash_reg(0, c.flow_key);
+        bit [8:0]   bytes_index = ma_model::hash_reg(1, c.flow_key);
+        bit [63:0]  word;
+        bit [32:0]  sum;
+        count[c.stage_kind]++;
+        any_error |= c.error;
+        if (c.stage_kind == STAGE_BYPASS) continue;
+
+        // Count packets in array 0 and bytes in array 1, with the carry into hi
+        word = packet_words.exists(packets_index) ? packet_words[packets_index] : '0;
+        word[31:0] += 1;
+        packet_words[packets_index] = word;
+        word = byte_words.exists(bytes_index) ? byte_words[bytes_index] : preload[bytes_index];
+        sum = {1'b0, word[31:0]} + {1'b0, c.ip_length[31:0]};
+        word[31:0] = sum[31:0];
+        word[63:32] += 32'(sum[32]);
+        byte_words[bytes_index] = word;
+      end
+
+      ma_apb.read(gdp_ma_pkg::MA_STATUS, value);
+      tally(value[MA_STATUS_IDLE] && !value[MA_STATUS_RA_BUSY], $sformatf(
+            "stage STATUS %02x after the last packet, IDLE expected", value));
+      ma_apb.read(gdp_ma_pkg::MA_CNT_IN, value);
+      tally(value == cases.size(), $sformatf("stage CNT_IN %0d, expected %0d", value, cases.size()));
+      ma_apb.read(gdp_ma_pkg::MA_CNT_HIT, value);
+      tally(value == count[STAGE_HIT], $sformatf("stage CNT_HIT %0d, expected %0d", value,
+                                                 count[STAGE_HIT]));
+      ma_apb.read(gdp_ma_pkg::MA_CNT_MISS, value);
+      tally(value == count[STAGE_MISS], $sformatf("stage CNT_MISS %0d, expected %0d", value,
+                                                  count[STAGE_MISS]));
+      ma_apb.read(gdp_ma_pkg::MA_CNT_BYPASS, value);
+      tally(value == count[STAGE_BYPASS], $sformatf("stage CNT_BYPASS %0d, expected %0d", value,
+                                                    count[STAGE_BYPASS]));
+      ma_apb.read(gdp_ma_pkg::MA_ERR_STATUS, value);
+      tally(value == (32'(any_error) << MA_ERR_INPUT_ERROR), $sformatf(
+            "stage ERR_STATUS %x, expected %x", value, 32'(any_error) << MA_ERR_INPUT_ERROR));
+      $display("stage: %0d hits, %0d misses, %0d bypasses", count[STAGE_HIT], count[STAGE_MISS],
+               count[STAGE_BYPASS]);
+      check_words(1'b0, packet_words);
+      check_words(1'b1, byte_words);
+    endtask
+
+    // Send every case, a few packets ahead of the parser
     task send(joined_case c);
       mac.queue.push_back(c);
       buffer.sent.push_back(c);
@@ -613,10 +970,10 @@ package joined_pkg;
       ma.stall_min = ma_max / 10 + 1;
       ma.stall_max = ma_max;
       dp.phv.gap_percent = phv_gap;
+      if (stage_path) stage.gap_percent = phv_gap;
       dp.sink.ready_percent = ready;
     endtask
 
-    // Send every case, a few packets ahead of the parser
     task run_cases();
       tally(inputs.size() == cases.size(), $sformatf(
             "input.pcap has %0d packets for %0d cases", inputs.size(), cases.size()));
@@ -669,6 +1026,9 @@ package joined_pkg;
       $display("MAC: parser input stalled %0d cycles", mac.stalls);
       $display("match-action: %0d stall spans, %0d cycles with the parser's PHV port held",
                ma.spans, ma.held_cycles);
+      if (stage_path)
+        $display("stage: %0d PHVs out, %0d cycles of backpressure on its output", stage.taken,
+                 stage.gap_cycles);
     endtask
 
     task run();
@@ -677,30 +1037,41 @@ package joined_pkg;
       if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "";
       void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
       void'($urandom(seed));
+      choose_path();
       dp.test_name = test_name;
       dp.cases = cases_dir;
-      $display("test %s seed %0d cases %s", test_name, seed, cases_dir);
+      $display("test %s seed %0d cases %s path %s", test_name, seed, cases_dir, path);
       if (cases_dir == "") begin
         tally(1'b0, "+CASES=<dir> is required");
         dp.finish();
       end
 
-      // Bring up both blocks
+      // Bring up the blocks
       start();
       dp.reset(4);
-      load_writes("prs_regs.txt", 1'b1);
-      load_writes("dp_regs.txt", 1'b0);
+      stage_bring_up();
+      load_writes("prs_regs.txt", TO_PARSER);
+      load_writes("dp_regs.txt", TO_DEPARSER);
+      load_writes("ma_regs.txt", TO_STAGE);
       if (!read_packets() || !gdp_pcap::read_file(
               {cases_dir, "/input.pcap"}, inputs
           ) || inputs.size() == 0) begin
         tally(1'b0, $sformatf("cannot read the cases in %s", cases_dir));
         dp.finish();
       end
+      if (stage_path) preload_arrays();
 
       // Traffic
       case (test_name)
-        "identity", "errors", "multibeat", "rewrite", "vxlan": begin
+        "identity", "errors", "multibeat", "rewrite", "vxlan", "route_errors": begin
           set_rates(64, 10, 10, 5, 5, 40, 10, 80);
+          run_cases();
+        end
+        "route": begin
+          set_rates(64, 10, 10, 5, 20, 40, 25, 60);
+          fork
+            hold_sink(5, 600);
+          join_none
           run_cases();
         end
         "deadlock": begin
@@ -711,7 +1082,7 @@ package joined_pkg;
           join_none
           run_cases();
         end
-        "full_rate": begin
+        "full_rate", "full_rate_stage": begin
           set_rates(BUFFER_MIN, 0, 0, 0, 0, 40, 0, 100);
           mac.wire_pacing = 1'b1;
           void'($value$plusargs("BUFFER=%d", buffer.depth));
@@ -738,6 +1109,7 @@ package joined_pkg;
       dp.drain();
       dp.check_counters();
       check_parser();
+      if (stage_path) check_stage();
       dp.write_outputs(cases.size());
       dp.finish();
     endtask
