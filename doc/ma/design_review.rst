@@ -95,9 +95,9 @@ are runs of ``make test``: ``ma/top/<test>`` from ``dv/ma/top/tests.txt`` and
      - low
      - The specification states that only the deparser updates checksums,
        the IPv4 header checksums and the UDP checksum
-     - The specification's Checksums section. The joined rewrite checks with
-       tshark are listed in ``doc/ma/known_issues.rst`` until the stage joins
-       the other two blocks
+     - The specification's Checksums section, and ``joined/top/route``, where
+       tshark checks the IPv4 and UDP checksums of packets whose TTL and
+       Ethernet addresses the stage rewrote
    * - MA-1
      - Both packages named their slot type ``slot_t``. The top imported both,
        so slang stopped and Verilator took the deparser's 21-bit emit slot for

@@ -16,10 +16,19 @@ a test. Each has its reason.
        deparser and the parser only. The stage's cover points, proofs and
        planted faults are not written yet, so ``BLOCK=ma`` is not accepted by
        those targets.
-   * - Not joined with the parser and the deparser
-     - The joined testbench still connects the parser to the deparser
-       directly. The rewrite checks of MR-8 with tshark, and counters read
-       after real packets, wait for the stage to join it.
+   * - Joined tests that keep the old path
+     - ``joined/top/rewrite``, ``vxlan`` and ``monte_carlo`` run with the
+       testbench's match-action model in place of the stage, because their
+       edits (VXLAN encapsulation among them) need more than the four
+       operations of one stage. ``joined/top/full_rate`` stays there too, and
+       ``full_rate_stage`` runs the same traffic through the stage with a
+       48-beat packet buffer.
+   * - Routing needs its own parse graph
+     - The parser's standard graph puts Ethernet in 8-bit containers and
+       spreads the 5-tuple over more than four key words, so the joined route
+       tests use a variant of it with Ethernet, IPv4 and the L4 header moved
+       into 32-bit containers (see the joined testbench in
+       ``doc/testbench.rst``).
    * - A PHV accepted in the setup cycle of a CLEAR
      - The design holds such a PHV in the skid until the sweep ends (MA-2 in
        ``doc/ma/design_review.rst``), and ``ma/unit/salu`` checks the clear

@@ -195,7 +195,9 @@ which takes no payload beat before its PHV, the buffer must hold the beats
 that arrive while a packet's PHV passes through the parser and the
 deparser's head. With one cycle of match-action logic between them, a
 buffer of 40 beats keeps the parser's input free of stalls at wire pacing
-(37 beats were seen in use). A 32-beat buffer, the smallest that the joined
+(37 beats were seen in use). With the match-action stage between them,
+whose latency is 10 cycles, a buffer of 48 beats does (46 beats were seen in
+use, and 40 beats stalled the input). A 32-beat buffer, the smallest that the joined
 tests use, never deadlocks but stalls the input for 6 cycles per 9,216-byte
 frame.
 
