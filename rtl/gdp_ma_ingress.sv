@@ -329,7 +329,8 @@ module gdp_ma_ingress
   assign o_sel_phv = copies[SEL_COPY].phv;
   assign o_carry_phv = copies[CARRY_COPY].phv;
   assign o_carry_meta = copies[CARRY_COPY].meta;
-  assign o_busy = (level_r != '0) | (|slot_valid);
+  // Count a PHV from its handshake, so that a CLEAR decoded in that cycle is refused
+  assign o_busy = (level_r != '0) | (|slot_valid) | accept;
   assign o_bank_busy = bank_busy;
 
   // Count each PHV as it leaves cycle 0

@@ -112,8 +112,7 @@ module gdp_ma_salu
     end
   end
 
-  // Report the sweep from the CLEAR pulse on, so that a PHV accepted in the setup cycle of the
-  // CLEAR write is held in the skid until the sweep ends
+  // Report the sweep from the CLEAR pulse on, to hold off admission in that cycle
   assign o_clearing = clearing_r || i_clear;
 
   // Slice the containers out of the PHV, first byte most significant

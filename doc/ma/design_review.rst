@@ -108,14 +108,15 @@ are runs of ``make test``: ``ma/top/<test>`` from ``dv/ma/top/tests.txt`` and
    * - MA-2
      - CTRL.ENABLE cleared by one APB write, CLEAR in the next: a PHV is
        accepted in the CLEAR's setup cycle, because the input ready follows
-       ENABLE a cycle late, while the stage still reads idle. The PHV could be
-       admitted in the CLEAR's access cycle and update an array during the
-       sweep
+       ENABLE a cycle late, while the stage still reads idle. The PHV is
+       admitted at the end of that cycle and reads and updates its array word
+       while the sweep clears it, so its update is lost
      - medium
-     - The clear flag rises with the CLEAR pulse, so the PHV waits in the skid
-       until the sweep ends
-     - ``ma/unit/salu`` (the flag from the pulse on). No top-level test
-       presents a PHV in that setup cycle yet (see the known issues)
+     - A PHV counts against STATUS.IDLE from its handshake, so that CLEAR is
+       refused. A first fix, which held such a PHV in the skid from the CLEAR
+       pulse on, came a cycle too late and failed the test below
+     - ``ma/top/clear_setup`` (a PHV accepted in the CLEAR's setup cycle and
+       one cycle earlier, both refusing the CLEAR, then a CLEAR taken)
    * - MA-3
      - In the first cycle of reset the COMMIT registers are still unknown and
        can write a match row or an action word, which reset keeps
@@ -125,8 +126,10 @@ are runs of ``make test``: ``ma/top/<test>`` from ``dv/ma/top/tests.txt`` and
        table's read-write collision check before the fix
    * - MA-4
      - A counter and ERR_STATUS were specified to include a PHV from the cycle
-       its output valid rises, but the events are counted in cycles 0, 4 and 6
+       its output valid rises, but the events are counted in cycles 0, 4 and
+       6, and the cycle in which a write of one meets an event was left open
      - low
-     - The specification says the counters include a PHV no later than that
-       cycle
-     - ``ma/top/errors``, ``ma/top/regs``
+     - The specification names the cycle of each event and says that an event
+       beats a write of one in the same cycle
+     - ``ma/top/err_w1c`` (a read and a write of one swept over every cycle
+       around each event), ``ma/top/errors``, ``ma/top/regs``

@@ -565,11 +565,16 @@ Errors and counters
    * - APB access that cannot be taken
      - PSLVERR, no effect
 
-An ERR_STATUS bit that is written with one in the same cycle as a new event
-of its kind stays set. Every PHV is counted once in CNT_IN and once in exactly one of CNT_HIT,
-CNT_MISS and CNT_BYPASS. The counters are 32 bits wide and wrap. A counter
-and an ERR_STATUS bit include a PHV no later than the cycle in which that PHV's
-``o_phv_valid`` first rises.
+Every PHV is counted once in CNT_IN and once in exactly one of CNT_HIT,
+CNT_MISS and CNT_BYPASS. The counters are 32 bits wide and wrap.
+
+CNT_IN, CNT_BYPASS and INPUT_ERROR record a PHV in the cycle in which it
+advances out of cycle 0 of its slot (see Timing), CNT_HIT, CNT_MISS and DUP_HIT
+in the cycle in which it advances out of cycle 4, and NO_ACTION in the cycle in
+which it advances out of cycle 6. A read shows an event from the cycle after
+that, so the counters and ERR_STATUS include a PHV by the cycle in which its
+``o_phv_valid`` first rises. An ERR_STATUS bit that is written with one in the
+same cycle as a new event of its kind stays set.
 
 Timing
 ------
@@ -736,11 +741,13 @@ reset, and again at the end of the access cycle of a write of CTRL.CLEAR. No
 slot is admitted while it runs. CTRL.CLEAR is taken only when CTRL.ENABLE is
 clear and stays clear in that write, STATUS.IDLE is set, STATUS.RA_BUSY is
 clear and no sweep runs. Otherwise the write ends with PSLVERR and has no
-effect at all. A PHV accepted in the setup cycle of a CLEAR that is taken
-waits in the input skid until the sweep ends.
+effect at all. These conditions are taken in the setup cycle of the write.
 
-STATUS.IDLE is set when no PHV is in the input skid, in a slot or in the
-output buffer, and no register access is in a slot.
+STATUS.IDLE is set when no PHV is accepted in that cycle or is in the input
+skid, in a slot or in the output buffer, and no register access is in a slot.
+Note that ``o_phv_ready`` follows CTRL.ENABLE a cycle late, so a CLEAR written
+right after the write that clears ENABLE is refused when a PHV is accepted in
+its setup cycle. Wait for STATUS.IDLE before you write CLEAR.
 
 Reset
 -----

@@ -29,14 +29,6 @@ a test. Each has its reason.
        tests use a variant of it with Ethernet, IPv4 and the L4 header moved
        into 32-bit containers (see the joined testbench in
        ``doc/testbench.rst``).
-   * - A PHV accepted in the setup cycle of a CLEAR
-     - The design holds such a PHV in the skid until the sweep ends (MA-2 in
-       ``doc/ma/design_review.rst``), and ``ma/unit/salu`` checks the clear
-       flag from the CLEAR pulse on, but no top-level test presents a PHV in
-       exactly that cycle.
-   * - ERR_STATUS cleared in the cycle of a new event
-     - The rule that the bit stays set is in the register file, but no test
-       aims a write of one at the cycle of an event.
    * - Area rows over their budgets
      - The block meets its target, but the ingress, key, match, action,
        output buffer and register file rows are each over the plan's row (see

@@ -800,9 +800,12 @@ package ma_tb_pkg;
         begin
           bit [4:0] status = status_now();
           bit in_hs = vif.in_valid === 1'b1 && vif.in_ready === 1'b1;
-          bit out_hs = vif.out_valid === 1'b1 && vif.out_ready === 1'b1;
           bit enable_now = enable;
           bit clearing_now = sweep_left > 0;
+          bit out_hs = vif.out_valid === 1'b1 && vif.out_ready === 1'b1;
+
+          // A PHV counts against IDLE from its handshake
+          if (in_hs) status[ST_IDLE] = 1'b0;
 
           // Outputs the spec fixes in this cycle
           timing_check(vif.out_valid === (obuf > 0), $sformatf(

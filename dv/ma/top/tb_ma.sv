@@ -1541,6 +1541,218 @@ module tb_ma;
     bench.check_counters();
   endtask
 
+  // ENABLE cleared, then CLEAR in the very next transfer, with one PHV offered so that its
+  // handshake falls offset cycles from the CLEAR's setup cycle
+  task automatic disable_then_clear(ma_phv_t phv, bit [31:0] want_out0, int offset,
+                                    output ma_item item, output bit error, output int setup);
+    int planned;
+    bench.set_enable(1'b1);
+    wait_idle();
+
+    // Setup of the first write is this cycle, so the CLEAR's is two later
+    planned = now_cycle + 2;
+    item = bench.source.send(phv, $sformatf("offset %0d", offset));
+    item.expect_phv(with_cont(phv, OUT0, want_out0));
+    item.offer_at = planned + offset;
+    bench.write(MA_CTRL, 32'h0);
+    bench.write_err(MA_CTRL, 32'h4, error);
+    setup = bench.apb.last_setup;
+    tally(setup == planned && item.hs_cycle == setup + offset, $sformatf(
+          "offset %0d: CLEAR setup cycle %0d (planned %0d), PHV handshake %0d, wanted %0d",
+          offset, setup, planned, item.hs_cycle, setup + offset));
+    $display("clrs  [cycle %0d] offset %0d: PHV handshake %0d, CLEAR setup %0d, pslverr %b",
+             now_cycle, offset, item.hs_cycle, setup, error);
+  endtask
+
+  // A PHV taken in the setup cycle of a CLEAR, or a cycle earlier, makes the stage busy and
+  // the CLEAR is refused
+  task automatic test_clear_setup();
+    bank_regs_t b = bank_plain(key_sel_word(NONE, NONE, NONE, NONE));
+    act_regs_t act = act_nop();
+    bit [31:0] count = 0;
+    bit [31:0] value;
+    bit [8:0] spots[6];
+    int unsigned sent = 0;
+    ma_item item;
+    bit error;
+    int setup;
+    act.salu_ctrl[0] = salu_ctrl_word(1, INDEX_DATA, COND_ALWAYS, OPND_CONST, 0, OUT_NEW_LO);
+    act.salu_update[0] = salu_update_word(UPD_INC, UPD_KEEP, UPD_INC, UPD_KEEP);
+    act.op[0] = op_word(OP_SET, 4'hF, OUT0, NONE, SRC_B_SALU0);
+    b.default_action = 1;
+    b.default_data = 11;
+    bring_up_one(b, act);
+    bench.set_rates(0, 100);
+
+    // Count some PHVs and fill words for a sweep to clear
+    for (int n = urange(2, 6); n > 0; n--) begin
+      ma_phv_t phv = plain_phv();
+      count++;
+      sent++;
+      send_want(phv, with_cont(phv, OUT0, count));
+    end
+    wait_idle();
+    foreach (spots[i]) begin
+      spots[i] = 9'(urange(12, 511));
+      bench.ra_write(i % 2, spots[i], {rand32(), rand32()});
+    end
+
+    // Handshake in the access cycle of the ENABLE-clearing write: the stage is busy
+    count++;
+    sent++;
+    disable_then_clear(plain_phv(), count, -1, item, error, setup);
+    tally(error == 1, "CLEAR taken with a PHV in cycle 0 of its slot in the setup cycle");
+    wait_idle();
+    tally(item.valid_cycle == item.hs_cycle + int'(IDLE_LATENCY), $sformatf(
+          "PHV beside a refused CLEAR: o_phv_valid %0d cycles after its handshake",
+          item.valid_cycle - item.hs_cycle));
+    expect_word(0, 11, {count, count}, "counter after a refused CLEAR");
+    foreach (spots[i])
+    expect_word(i % 2, spots[i], model.array_word(i % 2, spots[i]), "word after a refused CLEAR");
+
+    // Handshake in the CLEAR's setup cycle: the PHV counts against IDLE, so the CLEAR is refused
+    count++;
+    sent++;
+    disable_then_clear(plain_phv(), count, 0, item, error, setup);
+    tally(error == 1, "CLEAR taken with a PHV accepted in its setup cycle");
+    wait_idle();
+    tally(item.valid_cycle == item.hs_cycle + int'(IDLE_LATENCY), $sformatf(
+          "PHV beside a refused CLEAR: o_phv_valid %0d cycles after its handshake",
+          item.valid_cycle - item.hs_cycle));
+    expect_word(0, 11, {count, count}, "counter after the second refused CLEAR");
+
+    // With the stage idle, the CLEAR is taken and zeroes the counter
+    bench.write_err(MA_CTRL, 32'h4, error);
+    tally(error == 0, "CLEAR refused with the stage idle and ENABLE clear");
+    wait_idle();
+    bench.status(value);
+    tally(value == 32'h8 | 32'(model.active_bank()), $sformatf("STATUS %08x after the sweep",
+                                                              value));
+    bench.read(MA_CTRL, value);
+    tally(value == 0, $sformatf("CTRL %08x after the CLEAR", value));
+    tally(bench.phv_in == sent && bench.phv_out == sent, $sformatf(
+          "%0d PHVs sent, %0d taken, %0d left", sent, bench.phv_in, bench.phv_out));
+    expect_word(0, 11, 64'd0, "counter after the sweep");
+    bench.check_arrays(1024);
+    bench.check_counters();
+  endtask
+
+  // One PHV raising ERR_STATUS bit kind, and one access to ERR_STATUS: a read with its setup
+  // cycle, or a write of one with its access cycle, offset cycles after the handshake. The
+  // bit comes back as that read saw it, or as read once the stage is idle again.
+  task automatic w1c_trial(int kind, bit [127:0] dup_key, bit is_write, int offset,
+                           output bit seen);
+    ma_phv_t phv = with_key(plain_phv(), kind == MA_ERR_DUP_HIT ? dup_key : random_key());
+    bit [31:0] value;
+    int access;
+    int handshake = now_cycle + 3;
+    ma_item item;
+    phv.error = kind == MA_ERR_INPUT_ERROR;
+    item = bench.source.send(phv, $sformatf("kind %0d offset %0d", kind, offset));
+    item.offer_at = handshake;
+    if (is_write) begin
+      bench.wait_cycle(handshake + offset - 1);
+      bench.write(MA_ERR_STATUS, 32'(1) << kind);
+      access = bench.apb.last_done;
+    end else begin
+      bench.wait_cycle(handshake + offset);
+      bench.read(MA_ERR_STATUS, value);
+      access = bench.apb.last_setup;
+      seen = value[kind];
+    end
+    wait_idle();
+    tally(item.hs_cycle == handshake && access == handshake + offset &&
+          item.valid_cycle == handshake + int'(IDLE_LATENCY), $sformatf(
+          "%s offset %0d: handshake %0d (planned %0d), access %0d, o_phv_valid %0d",
+          is_write ? "write" : "read", offset, item.hs_cycle, handshake,
+          access - item.hs_cycle, item.valid_cycle - item.hs_cycle));
+
+    // The model records events at its lookup, so the test judges the bit itself
+    bench.stage_unknown[MA_ERR_STATUS] = 1'b1;
+    bench.read(MA_ERR_STATUS, value);
+    if (is_write) seen = value[kind];
+    else tally(value[kind] == 1, $sformatf("bit %0d clear at the end of a read trial", kind));
+    tally((value & ~(32'(1) << kind)) == 0, $sformatf(
+          "ERR_STATUS %08x after a PHV raising bit %0d only", value, kind));
+    bench.write(MA_ERR_STATUS, 32'h7);
+  endtask
+
+  // ERR_STATUS write of one in, before and after the cycle a new event is recorded
+  task automatic test_err_w1c();
+    bank_regs_t b = bank_plain(key_sel_word(KEY0, KEY0 + 1, KEY0 + 2, KEY0 + 3));
+    act_regs_t acts[16];
+    bit valid[16];
+    bit [127:0] dup_key = random_key();
+    string names[3] = '{"DUP_HIT", "NO_ACTION", "INPUT_ERROR"};
+    foreach (valid[a]) valid[a] = 1'b0;
+    acts[1] = act_nop();
+    acts[1].op[0] = op_word(OP_SET, 4'hF, OUT0, NONE, SRC_B_DATA);
+    valid[1] = 1'b1;
+    b.default_action = 4;
+    bring_up(b, acts, valid, 0);
+    bench.install(dup_key, 1, 32'hD0D0_000A, 0);
+    bench.install(dup_key, 1, 32'hD0D0_000B, 1);
+    bench.set_rates(0, 100);
+    bench.write(MA_ERR_STATUS, 32'h7);
+
+    for (int kind = 0; kind < 3; kind++) begin
+      // A lookup reads the rows in cycle 3 of its slot, 4 cycles after an idle handshake, and
+      // a COMMIT up to the cycle before can still change them. Only the error flag is known
+      // at the handshake.
+      int earliest = kind == MA_ERR_INPUT_ERROR ? 0 : 4;
+      int first = -1;
+      int event_offset;
+      string reads = "";
+      string writes = "";
+
+      // Find the first read that shows the bit
+      for (int offset = 0; offset <= int'(IDLE_LATENCY); offset++) begin
+        bit seen;
+        w1c_trial(kind, dup_key, 1'b0, offset, seen);
+        reads = {reads, seen ? "1" : "0"};
+        if (seen && first < 0) first = offset;
+        if (offset <= earliest)
+          tally(!seen, $sformatf("%s read at offset %0d, before its event", names[kind],
+                                 offset));
+        if (first >= 0)
+          tally(seen, $sformatf("%s read set at offset %0d, clear again at %0d", names[kind],
+                                first, offset));
+      end
+      tally(first >= 0 && first <= int'(IDLE_LATENCY), $sformatf(
+            "%s not set in the cycle o_phv_valid rises", names[kind]));
+
+      // Events are recorded as the PHV leaves cycle 0, 4 or 6 of its slot, and an idle PHV is
+      // in cycle 0 one cycle after its handshake. A read with setup cycle r shows an event
+      // recorded at the end of r - 1 or earlier.
+      event_offset = kind == MA_ERR_INPUT_ERROR ? 1 : kind == MA_ERR_DUP_HIT ? 5 : 7;
+      tally(first == event_offset + 1, $sformatf(
+            "%s first read set at offset %0d, expected %0d", names[kind], first,
+            event_offset + 1));
+      $display("w1c   [cycle %0d] %s: reads from offset 0 on %s, event at offset %0d", now_cycle,
+               names[kind], reads, event_offset);
+
+      // Sweep the write from the cycle before the handshake to the one after o_phv_valid rises
+      for (int offset = -1; offset <= int'(IDLE_LATENCY) + 1; offset++) begin
+        bit seen;
+        w1c_trial(kind, dup_key, 1'b1, offset, seen);
+        writes = {writes, seen ? "1" : "0"};
+        if (offset <= earliest)
+          tally(seen, $sformatf("%s cleared by a write at offset %0d, before its event",
+                                names[kind], offset));
+        else if (offset >= int'(IDLE_LATENCY))
+          tally(!seen, $sformatf("%s still set after a write %0d cycles after the handshake",
+                                 names[kind], offset));
+        else if (first >= 0)
+          tally(seen == (offset <= event_offset), $sformatf(
+                "%s write at offset %0d, event at offset %0d: bit ends %0d", names[kind],
+                offset, event_offset, seen));
+      end
+      $display("w1c   [cycle %0d] %s: bit after writes from offset -1 on %s", now_cycle,
+               names[kind], writes);
+    end
+    bench.check_counters();
+  endtask
+
   // Reset in mid-traffic, then a PHV and an APB access in the first cycle after it
   task automatic test_reset_mid();
     ma_phv_t templates[$];
@@ -1697,6 +1909,8 @@ module tb_ma;
       "reset_first": test_reset_first();
       "clear": test_clear();
       "errors": test_errors();
+      "clear_setup": test_clear_setup();
+      "err_w1c": test_err_w1c();
       "reset_mid": test_reset_mid();
       "regs": test_regs();
       default: tally(1'b0, $sformatf("unknown test %s", name));
