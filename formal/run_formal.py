@@ -15,8 +15,10 @@ DONE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 MARGIN = 60
 
 # Proof lists of the blocks, and the known issues that each list's expected failures refer to
-BLOCKS = {"deparser": "proofs.txt", "parser": os.path.join("parser", "proofs.txt")}
-ISSUES = {".": "doc/known_issues.rst", "parser": "doc/parser/known_issues.rst"}
+BLOCKS = {"deparser": "proofs.txt", "parser": os.path.join("parser", "proofs.txt"),
+          "ma": os.path.join("ma", "proofs.txt")}
+ISSUES = {".": "doc/known_issues.rst", "parser": "doc/parser/known_issues.rst",
+          "ma": "doc/ma/known_issues.rst"}
 
 
 def read_list(path):

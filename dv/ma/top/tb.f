@@ -1,4 +1,10 @@
 -f rtl/gdp_ma.f
+dv/ma/sva/gdp_ma_salu_track.sv
+dv/ma/sva/gdp_ma_salu_sva.sv
+dv/ma/sva/gdp_ma_out_track.sv
+dv/ma/sva/gdp_ma_out_sva.sv
+dv/ma/sva/gdp_ma_ingress_track.sv
+dv/ma/sva/gdp_ma_ingress_sva.sv
 +incdir+dv/ma/top
 rtl/gdp_prs_pkg.sv
 dv/parser/top/prs_model_pkg.sv
