@@ -14,8 +14,9 @@ FLOW_HOME ?= /opt/orfs/flow
 BLOCK ?= all
 BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser ma,$(BLOCK))
 TEST_BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser ma joined,$(BLOCK))
-# The match-action stage has no coverage, proof or planted-fault run yet
+# The match-action stage has no coverage or planted-fault run yet
 CHECK_BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser,$(BLOCK))
+FORMAL_BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser ma,$(BLOCK))
 
 # Per-block top, file list, testbench folder, synthesis config and handshake outputs
 deparser_TOP := gdp_top
@@ -77,6 +78,10 @@ TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique --build-jobs $(BUILD_JOBS)
 COV_FLAGS ?=
 BIN_JOBS ?= 4
+
+# QUICK=1 compiles the testbench C++ without optimization, for builds that run one short test
+QUICK ?= 0
+TB_FLAGS += $(if $(filter 1,$(QUICK)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
 COV_BUILD := $(BUILD)/cov
 
 .PHONY: all lint elab test unit-bins top-bin parser-bins joined-top-bin coverage synth formal pnr pnr-sta gls \
@@ -84,7 +89,8 @@ COV_BUILD := $(BUILD)/cov
 	mutants clean $(addprefix lint-,deparser parser) $(addprefix elab-,deparser parser) \
 	$(addprefix test-,deparser parser ma joined) ma-bins ma-top-bin \
 	$(addprefix mutants-,deparser parser) $(addprefix synth-,deparser parser ma) \
-	$(addprefix formal-,deparser parser) $(addprefix coverage-,deparser parser) \
+	$(addprefix formal-,deparser parser ma) $(addprefix coverage-,deparser parser) \
+	$(addprefix coverage-report-,deparser parser) coverage-report \
 	$(addprefix lint-,ma) $(addprefix elab-,ma)
 
 all: lint elab test
@@ -174,25 +180,37 @@ joined-top-bin:
 	  -o Vtb_joined > $(JOINED_BUILD)/top-build.log 2>&1 || \
 	  { tail -n 40 $(JOINED_BUILD)/top-build.log; exit 1; }
 
+# Testbench targets, output folder and runner options of each block
+deparser_BINS := unit-bins top-bin
+deparser_OUT :=
+deparser_RUN :=
+parser_BINS := parser-bins
+parser_OUT := /parser
+parser_RUN := --dv dv/parser --top parser --scapy dv/parser/scripts/prs_scapy.py --no-check
+ma_BINS := ma-bins
+ma_OUT := /ma
+ma_RUN := --dv dv/ma --top ma --scapy dv/parser/scripts/prs_scapy.py --no-check
+
+# Coverage figures and cover points of each block that has them
+deparser_COV := --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst
+parser_COV := --exclusions dv/parser/coverage/exclusions.txt --plan doc/parser/testplan.rst \
+	--rtl 'rtl/gdp_prs_*.sv' rtl/gdp_parser_top.sv --cover-dir dv/parser/top/
+
+# COVERAGE=1 runs the tests of the blocks above on coverage builds and keeps the data
+COVERAGE ?= 0
+COV_ON = $(and $(filter 1,$(COVERAGE)),$($*_COV))
+RUN_BUILD = $(if $(COV_ON),$(COV_BUILD),$(BUILD))
+
 # Run every test of each block, and the joined tests with both
 test: $(addprefix test-,$(TEST_BLOCKS))
 
-test-deparser:
-	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory -j 4 unit-bins top-bin
-	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)
-
-test-parser:
-	@mkdir -p $(PARSER_BUILD)
-	@$(MAKE) --no-print-directory -j 4 parser-bins
-	$(PYTHON) dv/scripts/run_tests.py --dv dv/parser --top parser --build $(PARSER_BUILD) \
-	  --scapy dv/parser/scripts/prs_scapy.py --no-check --jobs $(JOBS)
-
-test-ma:
-	@mkdir -p $(MA_BUILD)
-	@$(MAKE) --no-print-directory -j 4 ma-bins
-	$(PYTHON) dv/scripts/run_tests.py --dv dv/ma --top ma --build $(MA_BUILD) \
-	  --scapy dv/parser/scripts/prs_scapy.py --no-check --jobs $(JOBS)
+$(addprefix test-,deparser parser ma): test-%:
+	@mkdir -p $(RUN_BUILD)$($*_OUT)
+	@$(MAKE) --no-print-directory -j $(BIN_JOBS) $($*_BINS) BUILD=$(RUN_BUILD) \
+	  $(if $(COV_ON),COV_FLAGS="--coverage-line --coverage-user")
+	$(if $(COV_ON),rm -rf $(RUN_BUILD)$($*_OUT)/data)
+	$(PYTHON) dv/scripts/run_tests.py --build $(RUN_BUILD)$($*_OUT) $($*_RUN) --jobs $(JOBS) \
+	  $(if $(COV_ON),--coverage $(RUN_BUILD)$($*_OUT)/data)
 
 test-joined:
 	@mkdir -p $(JOINED_BUILD)
@@ -203,26 +221,16 @@ test-joined:
 # Run every test of each block on coverage builds, then merge and check the figures
 coverage: $(addprefix coverage-,$(CHECK_BLOCKS))
 
-coverage-deparser:
-	@mkdir -p $(COV_BUILD)
-	@$(MAKE) --no-print-directory -j $(BIN_JOBS) unit-bins top-bin BUILD=$(COV_BUILD) \
-	  COV_FLAGS="--coverage-line --coverage-user"
-	rm -rf $(COV_BUILD)/data
-	$(PYTHON) dv/scripts/run_tests.py --build $(COV_BUILD) --jobs $(JOBS) --coverage $(COV_BUILD)/data
-	$(PYTHON) dv/scripts/coverage.py --data $(COV_BUILD)/data --out $(COV_BUILD) \
-	  --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst
+$(addprefix coverage-,deparser parser): coverage-%:
+	@$(MAKE) --no-print-directory test-$* COVERAGE=1
+	@$(MAKE) --no-print-directory coverage-report-$*
 
-coverage-parser:
-	@mkdir -p $(COV_BUILD)/parser
-	@$(MAKE) --no-print-directory -j $(BIN_JOBS) parser-bins BUILD=$(COV_BUILD) \
-	  COV_FLAGS="--coverage-line --coverage-user"
-	rm -rf $(COV_BUILD)/parser/data
-	$(PYTHON) dv/scripts/run_tests.py --dv dv/parser --top parser --build $(COV_BUILD)/parser \
-	  --scapy dv/parser/scripts/prs_scapy.py --no-check --jobs $(JOBS) \
-	  --coverage $(COV_BUILD)/parser/data
-	$(PYTHON) dv/scripts/coverage.py --data $(COV_BUILD)/parser/data --out $(COV_BUILD)/parser \
-	  --exclusions dv/parser/coverage/exclusions.txt --plan doc/parser/testplan.rst \
-	  --rtl 'rtl/gdp_prs_*.sv' rtl/gdp_parser_top.sv --cover-dir dv/parser/top/
+# Merge and check the data that the last coverage run of a block left
+coverage-report: $(addprefix coverage-report-,$(CHECK_BLOCKS))
+
+$(addprefix coverage-report-,deparser parser): coverage-report-%:
+	$(PYTHON) dv/scripts/coverage.py --data $(COV_BUILD)$($*_OUT)/data --out $(COV_BUILD)$($*_OUT) \
+	  $($*_COV)
 
 # Synthesize each block on asap7 with the stock flow, then time it before placement
 synth: $(addprefix synth-,$(BLOCKS))
@@ -246,9 +254,9 @@ $(addprefix synth-,deparser parser ma): synth-%:
 	  { echo "synth: $* cell area misses its target or was not reported"; exit 1; }
 
 # Run every SymbiYosys proof
-formal: $(addprefix formal-,$(CHECK_BLOCKS))
+formal: $(addprefix formal-,$(FORMAL_BLOCKS))
 
-$(addprefix formal-,deparser parser): formal-%:
+$(addprefix formal-,deparser parser ma): formal-%:
 	@mkdir -p $(BUILD)
 	TMPDIR=/tmp $(PYTHON) formal/run_formal.py --block $* --build $(BUILD) --jobs $(JOBS)
 

@@ -12,13 +12,15 @@ import sys
 import tempfile
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-# Each block's table, its testbench folder and its build targets
+# Each block's table, its testbench folder, its build targets and its slowest tests to start
 BLOCKS = {
     "deparser": {"table": "mutants.tsv", "dv": "dv", "top": "top", "unit_target": "unit-bin-",
-                 "top_target": "top-bin", "scapy": "dv/scripts/gdp_scapy.py"},
+                 "top_target": "top-bin", "scapy": "dv/scripts/gdp_scapy.py",
+                 "slow": ["top/", "unit/decoder", "unit/apb", "unit/framer"]},
     "parser": {"table": "parser_mutants.tsv", "dv": "dv/parser", "top": "parser",
                "unit_target": "parser-unit-bin-", "top_target": "parser-top-bin",
-               "scapy": "dv/parser/scripts/prs_scapy.py"},
+               "scapy": "dv/parser/scripts/prs_scapy.py",
+               "slow": ["top/", "unit/stage", "unit/apb", "unit/ingress"]},
 }
 BLOCK = BLOCKS["deparser"]
 TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
@@ -169,23 +171,37 @@ def run_one(row, build, timeout):
     name = name.split()[0]
     target = BLOCK["unit_target"] + name if kind == "unit" else BLOCK["top_target"]
     build_dir = "build/parser" if BLOCK is BLOCKS["parser"] else "build"
+    # Build without C++ optimization, because one short run follows each build
     done = subprocess.run(["make", "-C", tree, "--no-print-directory", target, "BUILD=build",
-                           "BUILD_JOBS=1"], capture_output=True, text=True)
+                           "BUILD_JOBS=1", "QUICK=1"], capture_output=True, text=True)
     if done.returncode != 0:
         return row, "no build"
+
+    # Stop the run at its first failing check
     runner = [sys.executable, "dv/scripts/run_tests.py", "--build", build_dir, "--dv",
               BLOCK["dv"], "--top", BLOCK["top"], "--scapy", BLOCK["scapy"], "--jobs", "1",
-              "--only", row["test"], "--timeout", str(timeout)]
+              "--only", row["test"], "--timeout", str(timeout), "--plusargs", "+STOP_AT_FAIL"]
     if BLOCK is BLOCKS["parser"]:
         runner.append("--no-check")
     done = subprocess.run(runner, cwd=tree, capture_output=True, text=True)
-    if "time-out" in done.stdout and done.returncode != 0:
+    if done.returncode != 0 and "time-out" in done.stdout:
         return row, "time-out"
+    if done.returncode != 0 and "crashed" in done.stdout:
+        return row, "crash"
     return row, "killed" if done.returncode != 0 else "survived"
+
+
+def first_to_start(row):
+    """Rank the rows so that the slowest builds and runs start first."""
+    slow = BLOCK["slow"]
+    return next((rank for rank, prefix in enumerate(slow) if row["test"].startswith(prefix)),
+                len(slow))
 
 
 def run(options):
     rows = read_table()
+    if options.only:
+        rows = [row for row in rows if row["id"] in options.only]
     if not rows:
         print("mutants: table is empty")
         print("0 passed, 1 failed")
@@ -193,14 +209,18 @@ def run(options):
     build = os.path.abspath(options.build)
     os.makedirs(build, exist_ok=True)
     results = {}
+    order = sorted(rows, key=first_to_start)
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for row, status in pool.map(lambda row: run_one(row, build, options.timeout), rows):
+        futures = [pool.submit(run_one, row, build, options.timeout) for row in order]
+        for future in concurrent.futures.as_completed(futures):
+            row, status = future.result()
             results[row["id"]] = status
             print("%-4s %-9s %-28s %-16s %s" % (row["id"], status, row["file"], row["operator"],
                                                 row["test"]), flush=True)
     survivors = [row for row in rows if results[row["id"]] == "survived"]
     waived = [row for row in survivors if row["waiver"]]
-    broken = [row for row in rows if results[row["id"]] in ("no build", "line gone", "time-out")]
+    broken = [row for row in rows
+              if results[row["id"]] in ("no build", "line gone", "time-out", "crash")]
     killed = sum(1 for status in results.values() if status == "killed")
     print("mutants: %d killed, %d survived (%d waived), %d not run" %
           (killed, len(survivors), len(waived), len(broken)))
@@ -223,6 +243,7 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--only", nargs="*", default=[], help="run only these rows")
     for command in (draw_parser, run_parser):
         command.add_argument("--block", choices=sorted(BLOCKS), default="deparser")
     options = parser.parse_args()

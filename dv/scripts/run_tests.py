@@ -12,6 +12,7 @@ import time
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$", re.M)
 SIM_ARGS = ["+verilator+rand+reset+2"]
+EXTRA_ARGS = []
 
 # Block settings, set from the command line
 SETTINGS = {"top": "top", "scapy": "dv/scripts/gdp_scapy.py", "check": True}
@@ -91,7 +92,7 @@ def run_case(job, build, timeout, coverage=None, number=0):
         if os.path.exists(data):
             os.remove(data)
         cover_args = ["+verilator+coverage+file+" + data]
-    steps.append([binary] + SIM_ARGS + seed_args + sim_args + cover_args)
+    steps.append([binary] + SIM_ARGS + EXTRA_ARGS + seed_args + sim_args + cover_args)
     if cases and SETTINGS["check"]:
         steps.append([sys.executable, SETTINGS["scapy"], "check", "--dir", case_dir])
 
@@ -102,6 +103,8 @@ def run_case(job, build, timeout, coverage=None, number=0):
         ok, summary = verdict(status, output)
         if status == -1:
             summary = "wall-clock time-out"
+        elif status < 0:
+            summary = "crashed on signal %d" % -status
         if ok and cover_args and command[0] == binary and not os.path.exists(data):
             ok = False
             summary = "no coverage data written"
@@ -124,11 +127,14 @@ def main():
     parser.add_argument("--only", default="", help="run tests whose label contains this")
     parser.add_argument("--coverage", default="",
                         help="folder for one coverage data file per run")
+    parser.add_argument("--plusargs", nargs="*", default=[],
+                        help="extra plusargs for every simulation, such as +STOP_AT_FAIL")
     options = parser.parse_args()
     build = os.path.abspath(options.build)
     SETTINGS["top"] = options.top
     SETTINGS["scapy"] = options.scapy
     SETTINGS["check"] = not options.no_check
+    EXTRA_ARGS.extend(options.plusargs)
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     coverage = os.path.abspath(options.coverage) if options.coverage else None
     if coverage:

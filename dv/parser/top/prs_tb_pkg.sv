@@ -99,6 +99,12 @@ package prs_tb_pkg;
     end else begin
       n_fail++;
       $display("FAIL  [cycle %0d] %s", now_cycle, what);
+
+      // Stop at the first failure when asked, for the planted-fault runs
+      if ($test$plusargs("STOP_AT_FAIL")) begin
+        $display("%0d passed, %0d failed", n_pass, n_fail);
+        $finish;
+      end
     end
   endfunction
 

@@ -98,6 +98,12 @@ module tb_merger;
     errors++;
     if (reports < MAX_REPORTS) $display("  error: %s", text);
     reports++;
+
+    // Stop at the first error when asked, for the planted-fault runs
+    if ($test$plusargs("STOP_AT_FAIL")) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;

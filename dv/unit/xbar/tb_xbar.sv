@@ -175,6 +175,12 @@ module tb_xbar;
   function automatic void report_error(string message);
     phase_errors++;
     if (phase_errors <= 20) $display("  ERROR cycle %0d: %s", cycle_count, message);
+
+    // Stop at the first error when asked, for the planted-fault runs
+    if ($test$plusargs("STOP_AT_FAIL")) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
   endfunction
 
   // Present a packet at the head
