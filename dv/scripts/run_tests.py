@@ -62,7 +62,10 @@ def verdict(status, output, summary=SUMMARY):
 def run_case(job, build, timeout, coverage=None, number=0):
     kind, name, args, seed = job
     label = "%s/%s%s" % (kind, name, (" seed " + seed) if seed else "")
-    log = os.path.join(build, "logs", label.replace("/", "_").replace(" ", "_") + ".log")
+    # Name the log and the case folder by the run's number too, because two lines of a list
+    # can share a name, a suite and a seed and run at the same time
+    stem = "%03d_%s" % (number, label.replace("/", "_").replace(" ", "_"))
+    log = os.path.join(build, "logs", stem + ".log")
     if os.path.exists(log):
         os.remove(log)
     start = time.time()
@@ -73,7 +76,7 @@ def run_case(job, build, timeout, coverage=None, number=0):
     sim_args = list(args)
     if cases:
         suite = cases[0][len("+CASES=@"):]
-        case_dir = os.path.join(build, "cases", "%s_%s" % (name, suite))
+        case_dir = os.path.join(build, "cases", "%s_%s" % (stem, suite))
         os.makedirs(case_dir, exist_ok=True)
         steps.append([sys.executable, SETTINGS["scapy"], "gen", "--suite", suite,
                       "--out", case_dir])
@@ -88,7 +91,7 @@ def run_case(job, build, timeout, coverage=None, number=0):
     # Give each run its own coverage file so that parallel runs never share one
     cover_args = []
     if coverage:
-        data = os.path.join(coverage, "%03d_%s.dat" % (number, os.path.basename(log)[:-4]))
+        data = os.path.join(coverage, os.path.basename(log)[:-4] + ".dat")
         if os.path.exists(data):
             os.remove(data)
         cover_args = ["+verilator+coverage+file+" + data]
