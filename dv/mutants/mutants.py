@@ -21,6 +21,9 @@ BLOCKS = {
                "unit_target": "parser-unit-bin-", "top_target": "parser-top-bin",
                "scapy": "dv/parser/scripts/prs_scapy.py",
                "slow": ["top/", "unit/stage", "unit/apb", "unit/ingress"]},
+    "ma": {"table": "ma_mutants.tsv", "dv": "dv/ma", "top": "ma", "unit_target": "ma-unit-bin-",
+           "top_target": "ma-top-bin", "scapy": "dv/parser/scripts/prs_scapy.py",
+           "slow": ["top/", "unit/salu", "unit/match"]},
 }
 BLOCK = BLOCKS["deparser"]
 TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
@@ -170,7 +173,7 @@ def run_one(row, build, timeout):
     kind, name = row["test"].split("/", 1)
     name = name.split()[0]
     target = BLOCK["unit_target"] + name if kind == "unit" else BLOCK["top_target"]
-    build_dir = "build/parser" if BLOCK is BLOCKS["parser"] else "build"
+    build_dir = "build" if BLOCK is BLOCKS["deparser"] else "build/" + BLOCK["top"]
     # Build without C++ optimization, because one short run follows each build
     done = subprocess.run(["make", "-C", tree, "--no-print-directory", target, "BUILD=build",
                            "BUILD_JOBS=1", "QUICK=1"], capture_output=True, text=True)
@@ -181,7 +184,7 @@ def run_one(row, build, timeout):
     runner = [sys.executable, "dv/scripts/run_tests.py", "--build", build_dir, "--dv",
               BLOCK["dv"], "--top", BLOCK["top"], "--scapy", BLOCK["scapy"], "--jobs", "1",
               "--only", row["test"], "--timeout", str(timeout), "--plusargs", "+STOP_AT_FAIL"]
-    if BLOCK is BLOCKS["parser"]:
+    if BLOCK is not BLOCKS["deparser"]:
         runner.append("--no-check")
     done = subprocess.run(runner, cwd=tree, capture_output=True, text=True)
     if done.returncode != 0 and "time-out" in done.stdout:
