@@ -37,11 +37,6 @@ Each has its reason.
        netlist in Verilator and runs the smoke and known-answer tests. It needs
        about 7 GB and an hour, and it has not been run. The Icarus reset and
        traffic checks run on the netlist (see the README)
-   * - The generation drain bit has no proof
-     - ``make formal BLOCK=parser`` proves the output buffer, the ingress
-       packet path and the COMMIT and READBACK waits. STATUS.DRAIN depends on
-       every stage's generation bit, and a proof of it would need the stages in
-       the harness. It is checked in simulation only (``parser/top/gen_change``)
    * - A 32-beat packet buffer stalls the parser's input at wire pacing
      - Joined to the deparser through a 32-beat buffer, 9,216-byte frames at
        100GbE wire pacing stall the parser's input for 6 cycles each, 24 in

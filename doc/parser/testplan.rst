@@ -200,6 +200,62 @@ Top-level tests
        and the staging registers must then read the committed entry
      - 1, 2
 
+Formal proofs
+-------------
+
+``make formal BLOCK=parser`` runs the proofs listed in
+``formal/parser/proofs.txt`` in the way the deparser's test plan
+(``doc/testplan.rst``) describes, with build folders under
+``$(BUILD)/formal/parser``.
+
+STATUS.DRAIN is formed from registers in the same cycle, with no register
+delay. A START write changes START.GEN at the end of its access cycle, so
+DRAIN is set from the next cycle on while an older packet remains. It clears
+in the first cycle in which no packet of the old generation is left, which is
+the cycle after the last one leaves stage 5 for extraction. A window that
+waits in the capture has not sampled START yet and takes the new GEN at its
+turn. The only old packet that the ingress can hold is therefore an X packet
+between its turn and phase 3, whose initial state waits in ``hold_r``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 12 16 24
+
+   * - Proof
+     - Properties
+     - Engine
+     - Kind
+     - Reduced
+   * - ``prs_drain``
+     - STATUS.DRAIN is set in exactly the cycles in which a packet whose GEN
+       differs from START.GEN holds its initial state in the ingress or its
+       parse state in one of the five stages, and a STATUS read returns the
+       bit of its setup cycle. Each packet's GEN is followed by
+       ``gdp_prs_drain_track``, which tags the packet at its hand-off with
+       START.GEN as written over APB and moves the tag with the turns
+     - abc pdr
+     - unbounded
+     - The register file, the ingress and the five stages only. The TCAM's
+       hit and action are free in every cycle. The key bytes kept for the
+       resolve are cut points, so the windows drop out. Extraction, checksum
+       and the output buffer are replaced by free busy flags and a free
+       ``advance``
+   * - ``prs_drain_cover``
+     - A START that changes GEN while old packets are in the stages and new
+       ones follow, then DRAIN falling, with no further START write, as the
+       last old packet leaves stage 5 (reached in step 27)
+     - smtbmc
+     - cover, depth 30
+     - As ``prs_drain``
+
+The lemmas of ``prs_drain`` tie the tags to ``pending_x_r`` and
+``hold_r.start.gen`` of ``gdp_prs_ingress`` and to ``valid_x_r``,
+``valid_y_r`` and the ``gen`` fields of ``state_x_r`` and ``state_y_r`` in
+each stage, and say that a held X state waits only in phase 3. The properties
+and lemmas also stand as concurrent assertions with the same names in
+``dv/parser/sva/gdp_prs_drain_sva.sv``, which is bound into
+``gdp_parser_top`` and runs in every ``tb_parser`` test.
+
 Coverage
 --------
 
