@@ -55,6 +55,64 @@ package ma_tb_pkg;
   localparam int ST_IDLE = 3;
   localparam int ST_RA_BUSY = 4;
 
+  // Coverage notes, kept only while ma_coverage collects them
+  typedef struct {
+    bit        bank;
+    bit        error;
+    bit        bypass;
+    bit        hit_a;
+    bit        hit_b;
+    bit        action_valid;
+    bit [31:0] key_sel;
+    ma_action_t word;
+    bit        cond[2];
+  } ma_lookup_note_t;
+
+  typedef struct {
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [3:0]  strb;
+    bit        write;
+    bit        error;
+    bit        drain;
+    bit        idle;
+    bit        busy;
+    bit        clearing;
+    bit        enable;
+    bit        setup_hs;
+    int        cycles;
+    int        cycle;
+  } ma_apb_note_t;
+
+  typedef struct {
+    int       cycle;
+    bit       bypass;
+    bit [7:0] row[2];
+  } ma_read_note_t;
+
+  typedef struct {
+    int       kind;
+    bit [3:0] stalls;
+  } ma_forward_note_t;
+
+  typedef struct {
+    bit write;
+    bit forced;
+  } ma_ra_note_t;
+
+  typedef struct {
+    bit is_ra;
+    int pos;
+  } ma_stall_note_t;
+
+  bit               cover_notes;
+  ma_lookup_note_t  lookup_notes[$];
+  ma_apb_note_t     apb_notes[$];
+  ma_read_note_t    read_notes[$];
+  ma_forward_note_t forward_notes[$];
+  ma_ra_note_t      ra_notes[$];
+  ma_stall_note_t   stall_notes[$];
+
   // Result tally and shared state
   int unsigned n_pass;
   int unsigned n_fail;
@@ -275,6 +333,13 @@ package ma_tb_pkg;
     bit [31:0] ra_cmd;
     int        pos;
     int        admit_cycle;
+
+    // Array words the slot reads and writes, known from its lookup
+    bit        reads[2];
+    bit        writes[2];
+    bit [8:0]  index[2];
+    int        forward_kind = -1;
+    bit [3:0]  forward_stalls;
   endclass
 
   // Ready pattern of the PHV sink
@@ -503,6 +568,8 @@ package ma_tb_pkg;
     bit [31:0]    read_mask;
     bit           last_err;
     bit           last_want_err;
+    bit           setup_hs;
+    int           access_cycles;
     int           last_write_cycle = -1;
 
     function new(virtual ma_if vif, int unsigned seed);
@@ -571,7 +638,13 @@ package ma_tb_pkg;
     // Model step of a slot in the last cycle it spends in cycle 3
     function void lookup(ma_slot slot);
       if (slot.is_ra) begin
-        bit err = model.write(MA_RA_CMD, slot.ra_cmd, 4'hF, 0, 1, 0, 0);
+        bit err;
+        for (int i = 0; i < 2; i++) begin
+          slot.index[i] = model.ra_addr[8:0];
+          slot.reads[i] = model.ra_addr[16] == i[0] && !slot.ra_cmd[0];
+          slot.writes[i] = model.ra_addr[16] == i[0] && slot.ra_cmd[0];
+        end
+        err = model.write(MA_RA_CMD, slot.ra_cmd, 4'hF, 0, 1, 0, 0);
         tally(!err, "model refused an RA_CMD the bench had taken");
       end else begin
         slot.item.predicted = model.process(slot.item.phv, slot.item.bank);
@@ -579,9 +652,49 @@ package ma_tb_pkg;
         slot.item.lookup_cycle = now_cycle;
         if (verbose) $display("look  [cycle %0d] %s hs %0d admit %0d bank %0d: %s", now_cycle, slot.item.label(), slot.item.hs_cycle, slot.item.admit_cycle,
                               slot.item.bank, model.last_text());
+        for (int i = 0; i < 2; i++) begin
+          slot.index[i] = model.last_index[i];
+          slot.reads[i] = model.last_salu_enable[i];
+          slot.writes[i] = model.last_salu_enable[i];
+        end
+        if (cover_notes) note_lookup(slot.item);
       end
+      if (cover_notes) note_forward(slot);
       last_lookup = now_cycle;
       lookups++;
+    endfunction
+
+    // Record the model's view of one lookup
+    function void note_lookup(ma_item item);
+      ma_lookup_note_t note;
+      ma_read_note_t read;
+      note.bank = item.bank;
+      note.error = item.phv.error;
+      note.bypass = model.last_bypass;
+      note.hit_a = model.last_hit_a;
+      note.hit_b = model.last_hit_b;
+      note.action_valid = model.last_action_valid;
+      note.key_sel = model.banks[item.bank].key_sel;
+      note.word = model.actions[item.bank][model.last_action];
+      note.cond = model.last_cond;
+      lookup_notes.push_back(note);
+      read.cycle = now_cycle;
+      read.bypass = model.last_bypass;
+      read.row[0] = model.last_row_a;
+      read.row[1] = model.last_row_b;
+      read_notes.push_back(read);
+      if (read_notes.size() > 16) void'(read_notes.pop_front());
+    endfunction
+
+    // Mark a slot that reads a word the slot just ahead of it writes back
+    function void note_forward(ma_slot slot);
+      ma_slot ahead;
+      foreach (slots[k]) if (slots[k] == slot && k > 0) ahead = slots[k-1];
+      if (ahead == null || ahead.pos != slot.pos + 2) return;
+      for (int i = 0; i < 2; i++) begin
+        if (!ahead.writes[i] || !slot.reads[i] || ahead.index[i] != slot.index[i]) continue;
+        slot.forward_kind = ahead.is_ra ? 1 : slot.is_ra ? 2 : 0;
+      end
     endfunction
 
     // Compare a PHV that left with its expectation
@@ -677,6 +790,7 @@ package ma_tb_pkg;
       bit [4:0] high = setup | access;
       bit [4:0] low = setup & access;
       bit drain, idle, busy, clearing, want_err;
+      bit enable_before = model.enable;
 
       // Take the DUT's side only where the setup and access cycles disagree
       drain = dut_err ? high[ST_DRAIN] : low[ST_DRAIN];
@@ -691,6 +805,9 @@ package ma_tb_pkg;
         want_err = model.write(vif.paddr, data, strb, drain, idle, busy, clearing);
       end
       last_want_err = want_err;
+      if (cover_notes)
+        apb_notes.push_back('{a, data, strb, 1'b1, dut_err, drain, idle, busy, clearing,
+                              enable_before, setup_hs, access_cycles, now_cycle});
       last_write_cycle = now_cycle;
       tally(dut_err === want_err, $sformatf(
             "APB write %03x data %08x strobe %h: pslverr %b, expected %b (status %05b/%05b)",
@@ -731,6 +848,12 @@ package ma_tb_pkg;
       if (!stall) begin
         bit cycle0 = slots.size() != 0 && slots[slots.size()-1].pos == 0;
         foreach (slots[i]) if (slots[i].pos == 3) lookup(slots[i]);
+        if (cover_notes) begin
+          foreach (slots[i]) begin
+            if (slots[i].pos == 7 && slots[i].forward_kind >= 0)
+              forward_notes.push_back('{slots[i].forward_kind, slots[i].forward_stalls});
+          end
+        end
         foreach (slots[i]) slots[i].pos++;
         foreach (slots[i]) if (slots[i].is_ra && slots[i].pos == 8) ra_in_eight = 1'b1;
         while (slots.size() != 0 && slots[0].pos > 8) begin
@@ -744,6 +867,7 @@ package ma_tb_pkg;
           bit phv_waits = waiting.size() != 0;
           if (ra_pending && (!phv_waits || ra_count >= RA_SKIP_LIMIT)) begin
             ma_slot slot = new();
+            if (cover_notes) ra_notes.push_back('{ra_cmd[0], phv_waits});
             slot.is_ra = 1'b1;
             slot.ra_cmd = ra_cmd;
             slot.admit_cycle = now_cycle;
@@ -761,6 +885,13 @@ package ma_tb_pkg;
         end
       end else begin
         stall_cycles++;
+        if (cover_notes) begin
+          foreach (slots[i]) begin
+            stall_notes.push_back('{slots[i].is_ra, slots[i].pos});
+            if (slots[i].forward_kind >= 0 && slots[i].pos inside {[4 : 7]})
+              slots[i].forward_stalls[slots[i].pos-4] = 1'b1;
+          end
+        end
       end
       if (sweep_left > 0) sweep_left--;
       if (ra_leaves) begin
@@ -803,6 +934,7 @@ package ma_tb_pkg;
           bit enable_now = enable;
           bit clearing_now = sweep_left > 0;
           bit out_hs = vif.out_valid === 1'b1 && vif.out_ready === 1'b1;
+          bit idle_before = status[ST_IDLE];
 
           // A PHV counts against IDLE from its handshake
           if (in_hs) status[ST_IDLE] = 1'b0;
@@ -834,8 +966,11 @@ package ma_tb_pkg;
           // Register access
           if (vif.psel === 1'b1 && vif.penable !== 1'b1) begin
             status_setup_cycle = status;
+            setup_hs = in_hs && idle_before;
+            access_cycles = 0;
             if (!vif.pwrite) read_setup(status);
           end
+          if (vif.psel === 1'b1 && vif.penable === 1'b1) access_cycles++;
           if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1) begin
             last_activity = now_cycle;
             if (verbose)
@@ -846,6 +981,12 @@ package ma_tb_pkg;
               write_done(status_setup_cycle, status);
             end else begin
               last_err = vif.pslverr;
+              if (cover_notes)
+                apb_notes.push_back('{{vif.paddr[11:2], 2'b00}, 32'd0, 4'h0, 1'b0, vif.pslverr,
+                                      status_setup_cycle[ST_DRAIN], status_setup_cycle[ST_IDLE],
+                                      status_setup_cycle[ST_RA_BUSY],
+                                      status_setup_cycle[ST_CLEARING], enable, setup_hs,
+                                      access_cycles, now_cycle});
               tally(vif.pslverr === read_want_err && (!read_check ||
                     (vif.prdata & read_mask) === (read_want & read_mask)), $sformatf(
                     "APB read %03x: data %08x pslverr %b, expected %08x pslverr %b%s", vif.paddr,

@@ -11,3 +11,4 @@ dv/parser/top/prs_model_pkg.sv
 dv/ma/top/ma_model_pkg.sv
 dv/ma/top/ma_tb_pkg.sv
 dv/ma/top/tb_ma.sv
+dv/ma/top/ma_coverage.sv

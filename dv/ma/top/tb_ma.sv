@@ -1128,6 +1128,54 @@ module tb_ma;
     bench.check_counters();
   endtask
 
+  // SWAPs taken while DRAIN is set, and RA_CMD written while an access is busy
+  task automatic test_swap_drain();
+    bank_regs_t b = bank_plain(key_sel_word(KEY0, NONE, NONE, NONE));
+    act_regs_t act = act_nop();
+    bit [31:0] value;
+    bit error;
+    act.op[0] = op_word(OP_SET, 4'hF, OUT0, NONE, SRC_B_CONST);
+    act.op_const[0] = 32'hC0DE_0002;
+    b.default_action = 1;
+    bring_up_one(b, act);
+    bench.write_action(1, act);
+    bench.write_bank(b);
+    for (int round = 0; round < 3; round++) begin
+      bench.ready.blocked = 1'b1;
+      bench.set_rates(0, 100);
+      for (int n = 0; n < 6; n++) void'(bench.source.send(plain_phv(), $sformatf("held %0d", n)));
+      bench.step(40);
+
+      // Swap away from the held PHVs, back to them, and away again
+      bench.swap();
+      bench.status(value);
+      tally(value[ST_DRAIN] == 1, $sformatf("STATUS %08x after the first SWAP", value));
+      bench.swap();
+      bench.status(value);
+      tally(value[ST_DRAIN] == 0, $sformatf("STATUS %08x after swapping back", value));
+      if (round != 1) begin
+        bench.swap();
+        bench.status(value);
+        tally(value[ST_DRAIN] == 1, $sformatf("STATUS %08x after the third SWAP", value));
+      end
+      $display("drain [cycle %0d] round %0d, bank %0d with PHVs held", now_cycle, round,
+               model.active_bank());
+      bench.step(urange(0, 20));
+      bench.ready.blocked = 1'b0;
+      bench.wait_drain();
+      wait_idle();
+    end
+
+    // RA_CMD refused while the access before it is busy
+    for (int write = 0; write < 2; write++) begin
+      bench.ra_start(write[0], 0, 9'(20 + write), {rand32(), rand32()});
+      bench.write_err(MA_RA_CMD, {31'd0, !write[0]}, error);
+      tally(error == 1, "RA_CMD taken while RA_BUSY was set");
+      bench.ra_wait();
+    end
+    bench.check_counters();
+  endtask
+
   // Latency of isolated PHVs and of PHVs one and two cycles behind another (MR-5)
   task automatic test_latency();
     bank_regs_t b = bank_plain(key_sel_word(KEY0, NONE, NONE, NONE));
@@ -1264,6 +1312,66 @@ module tb_ma;
     wait_idle();
     bench.check_counters();
     bench.check_arrays(64);
+  endtask
+
+  // Forwarding pairs with a register access, held by an output stall. A PHV already waits in
+  // the output buffer, so the next PHV pushed starts the stall: a leading PHV four or five
+  // slot positions ahead of the later slot of the pair, or the PHV of the pair itself.
+  task automatic test_forward_stall();
+    bank_regs_t b = bank_plain(key_sel_word(NONE, NONE, NONE, NONE));
+    act_regs_t act = act_nop();
+    bit [31:0] value;
+    act.salu_ctrl[0] = salu_ctrl_word(1, INDEX_DATA, COND_ALWAYS, OPND_CONST, 0, OUT_NEW_LO);
+    act.salu_update[0] = salu_update_word(UPD_INC, UPD_KEEP, UPD_ADD, UPD_KEEP);
+    act.salu_const[0] = 3;
+    act.op[0] = op_word(OP_SET, 4'hF, OUT0, NONE, SRC_B_SALU0);
+    b.default_action = 1;
+    b.default_data = 9;
+    bring_up_one(b, act);
+    bench.set_rates(0, 100);
+    for (int trial = 0; trial < 12; trial++) begin
+      bit write = trial % 2 == 0;
+      int lead = (trial / 2) % 3;
+      int access;
+      string order;
+      ma_item filler, leader, item;
+
+      // Park one PHV in the output buffer
+      wait_idle();
+      bench.ready.blocked = 1'b1;
+      filler = bench.source.send(plain_phv(), "filler");
+      bench.step(16);
+      bench.write(MA_RA_ADDR, {16'd0, 7'd0, 9'd9});
+      bench.write(MA_RA_WDATA_LO, rand32());
+      bench.write(MA_RA_WDATA_HI, rand32());
+
+      // A write goes ahead of a PHV two cycles behind its access cycle, a read behind a PHV
+      // one cycle behind it
+      access = now_cycle + 12;
+      if (lead > 0) begin
+        leader = bench.source.send(plain_phv(), $sformatf("leader %0d", lead));
+        leader.offer_at = access - lead;
+      end
+      item = bench.source.send(plain_phv(), write ? "after write" : "before read");
+      item.offer_at = access + (write ? 2 : 1);
+      bench.wait_cycle(access - 1);
+      bench.write(MA_RA_CMD, {31'd0, write});
+      bench.step(urange(20, 40));
+      bench.ready.blocked = 1'b0;
+      bench.drain();
+      bench.ra_wait();
+      if (!write) bench.read(MA_RA_RDATA_LO, value);
+      if (write) order = "write then PHV";
+      else order = "PHV then read";
+      $display("fwd   [cycle %0d] %s, leader %0d: PHV handshake %0d admit %0d, access admitted %0d, %0d stall cycles",
+               now_cycle, order, lead, item.hs_cycle, item.admit_cycle, bench.ra_admit_cycle,
+               bench.stall_cycles);
+      tally(item.admit_cycle - bench.ra_admit_cycle == (write ? 2 : -2), $sformatf(
+            "PHV admitted at %0d and access at %0d, not in adjacent slots", item.admit_cycle,
+            bench.ra_admit_cycle));
+    end
+    expect_word(0, 9, model.array_word(0, 9), "forwarded word");
+    bench.check_counters();
   endtask
 
   // Register accesses under full-rate input and during an output stall (MR-7)
@@ -1902,6 +2010,8 @@ module tb_ma;
       "commit_live": test_commit_live();
       "swap": test_swap();
       "swap_stall": test_swap_stall();
+      "swap_drain": test_swap_drain();
+      "forward_stall": test_forward_stall();
       "latency": test_latency();
       "throughput": test_throughput();
       "wire_pace": test_wire_pace();
