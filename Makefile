@@ -14,9 +14,7 @@ FLOW_HOME ?= /opt/orfs/flow
 BLOCK ?= all
 BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser ma,$(BLOCK))
 TEST_BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser ma joined,$(BLOCK))
-# The match-action stage has no coverage or planted-fault run yet
-CHECK_BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser,$(BLOCK))
-FORMAL_BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser ma,$(BLOCK))
+CHECK_BLOCKS := $(if $(filter all,$(BLOCK)),deparser parser ma,$(BLOCK))
 
 # Per-block top, file list, testbench folder, synthesis config and handshake outputs
 deparser_TOP := gdp_top
@@ -88,9 +86,9 @@ COV_BUILD := $(BUILD)/cov
 	pnr-drc-bins \
 	mutants clean $(addprefix lint-,deparser parser) $(addprefix elab-,deparser parser) \
 	$(addprefix test-,deparser parser ma joined) ma-bins ma-top-bin \
-	$(addprefix mutants-,deparser parser) $(addprefix synth-,deparser parser ma) \
-	$(addprefix formal-,deparser parser ma) $(addprefix coverage-,deparser parser) \
-	$(addprefix coverage-report-,deparser parser) coverage-report \
+	$(addprefix mutants-,deparser parser ma) $(addprefix synth-,deparser parser ma) \
+	$(addprefix formal-,deparser parser ma) $(addprefix coverage-,deparser parser ma) \
+	$(addprefix coverage-report-,deparser parser ma) coverage-report \
 	$(addprefix lint-,ma) $(addprefix elab-,ma)
 
 all: lint elab test
@@ -195,6 +193,8 @@ ma_RUN := --dv dv/ma --top ma --scapy dv/parser/scripts/prs_scapy.py --no-check
 deparser_COV := --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst
 parser_COV := --exclusions dv/parser/coverage/exclusions.txt --plan doc/parser/testplan.rst \
 	--rtl 'rtl/gdp_prs_*.sv' rtl/gdp_parser_top.sv --cover-dir dv/parser/top/
+ma_COV := --exclusions dv/ma/coverage/exclusions.txt --plan doc/ma/testplan.rst \
+	--rtl 'rtl/gdp_ma_*.sv' rtl/gdp_rf_128x64.sv --cover-dir dv/ma/top/
 
 # COVERAGE=1 runs the tests of the blocks above on coverage builds and keeps the data
 COVERAGE ?= 0
@@ -221,14 +221,14 @@ test-joined:
 # Run every test of each block on coverage builds, then merge and check the figures
 coverage: $(addprefix coverage-,$(CHECK_BLOCKS))
 
-$(addprefix coverage-,deparser parser): coverage-%:
+$(addprefix coverage-,deparser parser ma): coverage-%:
 	@$(MAKE) --no-print-directory test-$* COVERAGE=1
 	@$(MAKE) --no-print-directory coverage-report-$*
 
 # Merge and check the data that the last coverage run of a block left
 coverage-report: $(addprefix coverage-report-,$(CHECK_BLOCKS))
 
-$(addprefix coverage-report-,deparser parser): coverage-report-%:
+$(addprefix coverage-report-,deparser parser ma): coverage-report-%:
 	$(PYTHON) dv/scripts/coverage.py --data $(COV_BUILD)$($*_OUT)/data --out $(COV_BUILD)$($*_OUT) \
 	  $($*_COV)
 
@@ -254,7 +254,7 @@ $(addprefix synth-,deparser parser ma): synth-%:
 	  { echo "synth: $* cell area misses its target or was not reported"; exit 1; }
 
 # Run every SymbiYosys proof
-formal: $(addprefix formal-,$(FORMAL_BLOCKS))
+formal: $(addprefix formal-,$(CHECK_BLOCKS))
 
 $(addprefix formal-,deparser parser ma): formal-%:
 	@mkdir -p $(BUILD)
@@ -325,7 +325,7 @@ gls:
 # Run the planted faults
 mutants: $(addprefix mutants-,$(CHECK_BLOCKS))
 
-$(addprefix mutants-,deparser parser): mutants-%:
+$(addprefix mutants-,deparser parser ma): mutants-%:
 	@mkdir -p $(BUILD)/mutants-$*
 	$(PYTHON) dv/mutants/mutants.py run --block $* --build $(BUILD)/mutants-$* --jobs $(JOBS)
 
