@@ -11,11 +11,6 @@ a test. Each has its reason.
 
    * - Item
      - Reason
-   * - No coverage, proof or planted-fault run in CI
-     - ``make coverage``, ``make formal`` and ``make mutants`` run the
-       deparser and the parser only. The stage's cover points, proofs and
-       planted faults are not written yet, so ``BLOCK=ma`` is not accepted by
-       those targets.
    * - Joined tests that keep the old path
      - ``joined/top/rewrite``, ``vxlan`` and ``monte_carlo`` run with the
        testbench's match-action model in place of the stage, because their
@@ -37,3 +32,14 @@ a test. Each has its reason.
      - ``make synth BLOCK=ma`` times the netlist with ideal clocks and no
        wires. The stage has no ``make pnr`` configuration and no gate-level
        check yet.
+   * - Container numbering written three times
+     - The key unit, the action unit and the stateful ALUs each lay out the
+       96 containers of the PHV with their own code (a 128-entry table in the
+       key and action units, three groups of 32 in the stateful ALUs). All
+       three follow the specification and are tested, but a change to the
+       numbering must be made in three places.
+   * - Two planted faults waived without a formal proof
+     - M18 is waived by an argument from the RTL (the reset value of the
+       readback valid register never reaches a register or a port), and M19
+       by two elaborated netlists that were identical apart from source
+       attributes, because an eqy run did not finish in 10 minutes.

@@ -306,7 +306,7 @@ in `doc/parser/testplan.rst`, the plan review is
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth BLOCK=parser` |
 | RTL lines and branches hit | 90 % each | 731 of 731 lines, 247 of 247 branches, 3 constant functions and 1 constant branch excluded | `make coverage BLOCK=parser` |
 | Cover points of the test plan (`doc/parser/testplan.rst`) | every bin hit | 24 of 24 points, every bin | `make coverage BLOCK=parser` |
-| Proofs and covers | pass, each with its depth | 9 of 9: the output buffer and the ingress packet path in order, unchanged and unduplicated (k-induction depth 3), a beat leaving within 5 ready cycles (pdr), the COMMIT and READBACK waits (pdr), no input-to-output path but the reset (structural), and three covers | `make formal BLOCK=parser` |
+| Proofs and covers | pass, each with its depth | 11 of 11: the output buffer and the ingress packet path in order, unchanged and unduplicated (k-induction depth 3), a beat leaving within 5 ready cycles (pdr), the COMMIT and READBACK waits (pdr), STATUS.DRAIN set exactly while a packet of the old generation is in the capture or the stages (pdr, with the window data and the TCAM results left free), no input-to-output path but the reset (structural), and four covers | `make formal BLOCK=parser` |
 | Planted faults | 30, at most 2 waived | 29 killed, 1 waived as equivalent (`dv/mutants/parser_mutants.tsv`, six rows drawn again after the area changes removed their lines) | `make mutants BLOCK=parser` |
 
 Area by unit from `make synth BLOCK=parser`, against the plan's budget rows,
@@ -362,6 +362,120 @@ held `o_m_tlast` and `o_m_tuser` low without a beat and the PHV port held the
 error flag and causes low without a PHV. Its traffic check compared every
 value correctly but found the same four outputs unknown until the first beat
 and the first PHV.
+## Match-action stage
+
+The match-action stage is the third block, usable alone and placed between the
+parser's PHV port and the deparser's. It builds a 128-bit key from four PHV
+containers, looks it up in an exact-match table of two ways of 256 rows, runs
+the action that the lookup selects, and passes the PHV on. An action rewrites
+up to four containers, sets and clears bitmap bits, can replace the emit
+program index, and drives two stateful ALUs, each on its own array of 512
+64-bit words. Its top is `gdp_ma_top`, its file list `rtl/gdp_ma.f`, its
+specification `doc/ma/interface.rst`, and its C header
+`sw/include/gdp_ma_regs.h`.
+
+```
+  PHV in --> gdp_ma_ingress: 2-entry skid, bank at the handshake, slots, gateway, PHV copies
+               | c1 PHV                                  | c6, c8 PHV
+               v                                         |
+             gdp_ma_key: 4 container selects,            |
+               masks, CRC-8 x2, CRC-9 x2                 |
+               | c3 rows, match key       | c3 hashes    |
+               v                          |              |
+             gdp_ma_match: 2 ways x 256   |              |
+               rows, valid bit per bank   |              |
+               | c5 action, data          v              v
+               +-----------------> gdp_ma_salu <---- gdp_ma_action: 2 banks x 16 words,
+                                   2 ALUs, 2 x 512     | 4 ALU operations, bitmap, program
+                                   x 64-bit arrays --->+ c8
+                                                       v
+                                                     gdp_ma_out: 2-entry buffer --> PHV out
+  APB4 -----> gdp_ma_apb_regs: 2 configuration banks, SWAP, DRAIN, staging, COMMIT,
+              READBACK, register access, CLEAR, counters, ERR_STATUS
+```
+
+Features:
+
+- A gateway on the bitmap and the error flag, a key of four containers with a
+  match mask and a register mask, and row indices from two CRC-8s that are one
+  to one on every key byte.
+- Two ways of 256 rows with a valid bit per bank, way A first on a double hit,
+  and a default action per bank on a miss.
+- Actions of four byte-enabled ALU operations (set, add, subtract, AND, OR,
+  XOR) on the PHV as it entered, the higher operation winning per byte, with
+  bitmap set and clear masks and a program index.
+- Two stateful ALUs with five conditions, ten update kinds for lo and hi with
+  the carry of lo into hi, and five output selects, for counters, count-min
+  sketches, Bloom filters and trackers. Consecutive slots on one word see each
+  other's update under any stall.
+- Two configuration banks swapped between PHVs, with STATUS.DRAIN, row and
+  action COMMIT and READBACK, register reads and writes ordered with the PHVs,
+  and a clear sweep after reset and on CLEAR.
+- One PHV every two cycles and a fixed latency of 10 cycles from the handshake
+  for a PHV that finds the stage idle.
+
+The cycle schedule is in `doc/ma/design.rst`, the plan review in
+`doc/ma/design_review.rst`, and the open items in `doc/ma/known_issues.rst`.
+
+### Match-action results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Latency, PHV handshake to `o_phv_valid`, idle stage | fixed, at most 12 cycles | 10 cycles over 30 PHVs; 11 and 10 for a PHV one and two cycles behind another | `make test` (`ma/top/latency`) |
+| Throughput, output always ready | one PHV every two cycles | 400 PHVs at 1.997 cycles each in, 2.000 out | `make test` (`ma/top/throughput`) |
+| Input stalls at 100GbE wire pacing with register accesses running | none | none in 600 frames of 64 bytes (34 accesses), 600 frames of 64 to 9,216 bytes (1,271 accesses) and 60 frames of 9,216 bytes (481 accesses) | `make test` (`ma/top/wire_pace`) |
+| Stage tests | pass | 58 runs (45 top-level, 13 unit) | `make test BLOCK=ma` |
+| RTL lines and branches hit | 90 % each | 693 of 693 lines, 325 of 325 branches, 5 constant functions and 1 unreachable default arm excluded | `make coverage BLOCK=ma` |
+| Cover points of the test plan | every bin hit | 35 of 35 points, every bin | `make coverage BLOCK=ma` |
+| Proofs and covers | pass, each with its depth | 7 of 7 (see below) | `make formal BLOCK=ma` |
+| Planted faults | 30, at most 2 waived | 28 killed, 2 waived (M18, M19) | `make mutants BLOCK=ma` |
+| Cell area, the RAM tiles included | under 24,000 um2 | 22,614 um2 | `make synth BLOCK=ma` |
+| Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,076 ps (an APB input into the action staging registers against its 40 % input budget), 1,513 ps register to register | `make synth BLOCK=ma` |
+| Paths from an input port to an output port | only the reset gating of the three handshakes | none other | `make synth BLOCK=ma` |
+
+The proofs, with what was cut, are in `formal/ma`:
+
+| Proof | Unit | Kind |
+|---|---|---|
+| `salu_slots` | `gdp_ma_salu` against a sequential model of the slots: every update applied once in slot order, register reads and writes, stalls, the outputs and the sweep, on one tracked word of each array | unbounded (k-induction depth 4) |
+| `salu_idle` | the same after a sweep, with the array contents free, to give traces | bounded, depth 14 |
+| `out_buffer` | `gdp_ma_out`: order, nothing lost or duplicated, valid held, data stable, advance low exactly when full | unbounded (k-induction depth 3) |
+| `ingress` | `gdp_ma_ingress`: every accepted PHV admitted once and in order with its bank, gateway and metadata, slots never adjacent, a waiting register access taken within its bound and once | unbounded (pdr), PHV data cut to a one-bit tag |
+| `salu_cover`, `out_cover`, `ingress_cover` | two slots on one word with a stall between them, a full buffer, a register access taken after 32 PHVs | covers, depths 14, 10 and 72 |
+
+Area by unit from `make synth BLOCK=ma`, against the plan's rows:
+
+| Unit | Area (um2) | Budget (um2) |
+|---|---|---|
+| Ingress, with the input skid and the PHV copies (`gdp_ma_ingress`) | 4,535 | 4,300 |
+| Key and hashes (`gdp_ma_key`) | 1,849 | 1,300 |
+| Match, with its 12 tiles (`gdp_ma_match`, 1,170 of logic and the valid bits) | 4,540 | 4,000 |
+| Action, with its 10 tiles (`gdp_ma_action`, 4,230 of logic) | 5,055 | 3,800 |
+| Stateful ALUs, with their 8 tiles (`gdp_ma_salu`, 1,392 of logic) | 3,691 | 4,500 |
+| Output buffer (`gdp_ma_out`) | 1,555 | 1,200 |
+| APB registers and configuration banks (`gdp_ma_apb_regs`) | 1,390 | 1,000 |
+| Block | 22,614 | 24,000 (rows 20,100 and a margin of 3,900) |
+
+A `fakeregfile_128x64` tile is 275 um2 in its Liberty file, so the 20 tiles
+of the ways and arrays take 5,504 um2 of the block.
+
+The timing report of `make synth BLOCK=ma` names the paths below, each with
+its worst slack before placement:
+
+| Path | Start | Slack (ps) |
+|---|---|---|
+| Forwarded update loop, result register to result register | `u_salu` result register | 2,025 |
+| Array read into the update | register array tile | 1,818 |
+| Key container selects | `u_ingress` skid read pointer | 2,343 |
+| Action source A selects | `u_action` action RAM read flag | 2,228 |
+| Stateful operand selects | `u_action` action RAM read flag | 1,616 |
+| Match way read address | `u_regs` row index | 1,868 |
+| Register array read address | `u_action` action RAM read flag | 2,309 |
+| Action table read address | `u_regs` action address | 1,980 |
+
+These figures use ideal clocks and no wires, so they are only a first check.
+The stage has no layout yet.
+
 ## Building and testing
 
 The test command is:
@@ -370,23 +484,38 @@ The test command is:
 make test
 ```
 
-It builds the unit and top-level testbenches of both blocks with Verilator and
-runs every test in `dv/unit` and `dv/top/tests.txt` (deparser),
-`dv/parser/unit` and `dv/parser/top/tests.txt` (parser) and
-`dv/joined/top/tests.txt` (the two blocks joined), including the scapy and
-tshark checks. `BLOCK=deparser`, `BLOCK=parser` or `BLOCK=joined` runs one
-set, and `BLOCK` also picks the block of `make lint`, `make elab`, `make
+It builds the unit and top-level testbenches of the three blocks with
+Verilator and runs every test in `dv/unit` and `dv/top/tests.txt` (deparser),
+`dv/parser/unit` and `dv/parser/top/tests.txt` (parser), `dv/ma/unit` and
+`dv/ma/top/tests.txt` (match-action stage) and `dv/joined/top/tests.txt` (the
+three blocks joined), including the scapy and tshark checks. `BLOCK=deparser`,
+`BLOCK=parser`, `BLOCK=ma` or `BLOCK=joined` runs one set, and `BLOCK` also picks the block of `make lint`, `make elab`, `make
 coverage`, `make formal`, `make gls`, `make synth` and `make mutants`. The
 other targets are `make lint` (Verilator `-Wall` and slang on the simulation
 and asap7 builds), `make elab` (Yosys elaboration with latch, loop and driver
 checks), `make coverage` (the same tests on coverage builds, with the 90 %
 limits and the cover points), `make formal` (the SymbiYosys proofs), `make
 mutants` (the planted faults) and `make synth` (the OpenROAD flow's synthesis
-on asap7). `.ci/run` installs tshark and scapy and runs lint, elab, test,
-coverage, formal and mutants for both blocks, and the joined tests.
-`make pnr` and `make gls` stay outside CI. A run of `.ci/run` on a fresh
-clone with an empty HOME took 4,007 s on the 8-core development machine, with
-the parser's synthesis and two unit layouts running beside it.
+on asap7). `make coverage-report` only merges and checks the data that the
+last coverage run left.
+
+`make test COVERAGE=1` runs every test once, as `make test` does, but builds
+the testbenches of the deparser, the parser and the stage with coverage and
+keeps the data in `build/cov`. `.ci/run` installs tshark and scapy, runs `make lint` and `make
+elab`, starts `make formal` in the background and then runs `make test
+COVERAGE=1`, `make coverage-report` and `make mutants`. Each test therefore
+runs once in CI, and a test that fails fails the run before the coverage
+figures are read. `make pnr` and `make gls` stay outside CI.
+
+`make mutants` plants each fault in its own copy of the tree and builds only
+the testbench that its row names, with `QUICK=1` (no C++ optimization, with
+assertions). The run passes `+STOP_AT_FAIL`, so the deparser's and parser's top-level
+testbenches and the crossbar and merger unit testbenches end at their first
+failing check. A
+row counts as killed only when its test reports a failure or its assertion or
+cycle watchdog fires. A build error, a crash or a wall-clock time-out leaves
+the row not run, which fails the target. To run single rows, call
+`python3 dv/mutants/mutants.py run --block deparser --only M02 M29`.
 
 You need Verilator 5.052 with `verilator_coverage`, slang, Yosys with
 `read_slang`, SymbiYosys with bitwuzla and yosys-abc, Python 3 with scapy
