@@ -180,16 +180,63 @@ Two units route globally without overflow and then leave thousands of
 violations after the first pass of detailed routing. The packet pipeline left
 21,776 at 45 % utilization and a placement density of 0.55, and 20,267 at
 35 % and 0.45, about 70 % of them on M2 and most of those end-of-line
-keep-out at the cell pins. Spreading the cells by a third changed the count by
-7 %, so placement density is not the cause. The crossbar at ``lanes4`` left
-54,014 at 25 % utilization. What the two units share is a large number of
-cells with many pins in a small area. The packet pipeline is 64 % flops by
-area (12,684 ``DFFHQx4``, each of the seven stage registers a block of
-abutting flops), and it has 7,551 ports one track apart. The crossbar's gather
-is 8,515 ``AO32x1`` cells out of about 30,000, at about 3,000 pins in each
-12 um square of the placed die. Where the violations lie was not measured,
-because no run reached the fifth pass or the end, where the router writes its
-report. The known-issues list says what was run.
+keep-out. Spreading the cells by a third changed the count by 7 %, so
+placement density is not the cause. The crossbar at ``lanes4`` left 54,014 at
+25 % utilization.
+
+A run of the packet pipeline at 35 % and 0.45 was left to go on past its
+first pass, and its second pass cut the violations from 20,267 to 4,193, so
+the router does converge there. ``make pnr-drc-bins`` bins the violations of
+that second pass by the cell master under each one and by its distance from
+the die edge and the nearest port:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Cell master under the violation
+     - Violations
+     - Cells of that master
+     - Violations a cell
+   * - ``AO221x1``
+     - 1,533
+     - 1,529
+     - 1.00
+   * - ``AO32x1``
+     - 262
+     - 555
+     - 0.47
+   * - ``OA211x2``
+     - 355
+     - 1,763
+     - 0.20
+   * - ``AND3x1``
+     - 313
+     - 2,896
+     - 0.11
+   * - ``AO21x1``
+     - 341
+     - 4,194
+     - 0.08
+   * - ``DFFHQx4``
+     - 184
+     - 12,684
+     - 0.01
+   * - No cell (over a gap or a tap)
+     - 467
+     -
+     -
+
+Of the 4,193, 57 % are end-of-line keep-out and 49 % end-of-line keep-out on
+M2. Only 129 lie within 20 um of the die edge and 550 within 5 um of a port, so
+the unit's 7,549 ports are not the cause. The violations sit on one cell
+master, ``AO221x1``, whose pins the router cannot reach cleanly in a dense
+row, and to a lesser degree on ``AO32x1``. ``syn/pnr/gdp_pkt_pipe.mk`` now
+keeps synthesis off both. The run without that change was still in its third
+pass when these figures were taken, and no run with it has been made. The
+crossbar's gather is mostly ``AO32x1`` (8,515 of about 30,000 cells at
+``lanes4``), which points at the same cause there, but its violations have not
+been binned.
 
 Changes from the original plan
 ------------------------------

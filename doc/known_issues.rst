@@ -40,8 +40,15 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        detailed routing pass took 33 minutes and 17.7 GB and left 20,267
        violations, 14,734 of them on M2 (8,295 end-of-line keep-out). It was
        stopped 30 % into the second pass, at 15,842 violations, to free the
-       machine for the rest of the release work. The cause is not known, and
-       placement density is ruled out (see Layout in ``doc/design.rst``).
+       machine for the rest of the release work. A sixth run with the same
+       settings was left running past its first pass, which again left
+       20,267 violations. Its second pass ended at 4,193, so the router
+       converges there, and it was in its third pass when these notes were
+       written. The violations of the second pass sit on the ``AO221x1``
+       cells (1,533 on 1,529 cells) and to a lesser degree on ``AO32x1``, not
+       by the ports (``make pnr-drc-bins``, see Layout in
+       ``doc/design.rst``). Synthesis is now kept off both cells for this
+       unit, and no run with that change has been made.
        Routed timing, hold and the DRC count of this unit are not measured
    * - No routed layout of the crossbar
      - The release check of ``make pnr`` is not met for ``gdp_hdr_xbar``. At

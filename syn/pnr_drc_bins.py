@@ -152,4 +152,7 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    # Exit only on failure, because openroad -python reports a SystemExit of zero as an error
+    status = main()
+    if status:
+        sys.exit(status)
