@@ -12,33 +12,31 @@ Each has its reason.
    * - Item
      - Reason
    * - Cell area misses its target
-     - ``make synth BLOCK=parser`` gave 66,125 um2 against the target of
+     - ``make synth BLOCK=parser`` gives 66,125 um2 against the target of
        45,000 um2, and the target stays. The first synthesis gave 71,166 um2.
        Three changes since then cut the stages from 20,752 to 16,172 um2, the
        TCAM from 14,417 to 13,422 um2 and the area of every flop by a fifth.
-       Extraction was 28,626 um2 in that run against its row of 10,500 um2.
-       Its five 256-byte rotators held about 76,000 two-input muxes, which the
-       flow maps to about two cells each. Extraction now copies at most 64
-       bytes of a header and builds each lane as a 64-byte funnel out of the
-       window and a placement at EXT_BASE, which needs about 48,000 such muxes
-       for the five lanes. Synthesized alone with the parser's settings, the
-       unit with the rotators measured 27,242 um2 and with the funnel
-       20,786 um2, 6,456 um2 less. With the funnel the worst register path of
-       the unit arrives at 1,151 ps. Alone, its ``o_csum_start`` output misses
-       the 40 % port budgets on both sides by 228 ps (9 ps with the rotators),
-       a path that runs from the stage registers in the whole parser. These
-       figures come from the stock flow's synthesis of ``gdp_prs_extract``
-       alone with the settings of ``syn/parser/config.mk``, which has no make
-       target. Scaled by the whole-parser run, the parser comes to about
-       59,300 um2, still over its target of 45,000 um2, and ``make synth
-       BLOCK=parser`` has not been run on the funnel. Options not yet tried:
-       aligning the base's low four bits in the funnel (``ALIGN_W`` of 4,
-       about 10 % fewer muxes), selects registered a cycle early
-       for the two steps whose headers are known a cycle ahead, fewer lanes
-       over more cycles (three lanes over four cycles misses the 28-cycle
-       latency target) and the TCAM storing its two care bits in place of
-       value and mask (which changes what READBACK returns for value bits
-       outside the mask)
+       Extraction grew from 27,543 to 28,626 um2 against its row of 10,500 um2,
+       because its rotator, rewritten in one-hot four-way levels after a trial
+       at one bit a byte showed 8 % less area, came out larger at full size.
+       The two-input levels have not been put back and measured again. A
+       second attempt built each lane as a 64-byte funnel out of the window
+       and a placement at EXT_BASE, copying at most 64 bytes of a header. It
+       passed the parser's 49 test runs and, synthesized alone with the
+       parser's settings (the stock flow on ``gdp_prs_extract``, which has no
+       make target), measured 20,786 um2 against 27,242 um2 for the rotators
+       alone, which would put the parser near 59,300 um2. It did not land,
+       because it carried an unused alignment option and its coverage
+       exclusions were not redone. The flow
+       maps a two-input mux to about two cells (0.24 um2 of logic in a rotator
+       with registered selects, against 0.131 um2 for one AO22), and the five
+       lanes hold about 76,000 such muxes, so at that mapping the rotators
+       alone need about 18,000 um2. Options not yet tried: fewer extraction
+       lanes over more cycles (the plan's fallback, which costs latency that
+       the 28-cycle target leaves only one cycle of), selects registered a
+       cycle early for the two steps whose headers are known a cycle ahead, and
+       the TCAM storing its two care bits in place of value and mask (which
+       changes what READBACK returns for value bits outside the mask)
    * - No layout of the parser
      - ``make pnr`` has no configuration for the parser's units yet, so no
        routed timing, hold or DRC figure exists for it
