@@ -12,6 +12,12 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
 
    * - Item
      - Reason
+   * - CI time on an idle machine not measured
+     - CI aims at 30 minutes on the 8-core machine. The last ``.ci/run`` here
+       shared the machine with a detailed routing and ran with reduced
+       parallelism, and it took 42 minutes to the end of its proofs with the
+       planted faults still to run (see the README). No run with nothing
+       beside it has been timed
    * - Four routed units have no layout with the clock uncertainty
      - Both constraint files set 80 ps of setup and 20 ps of hold uncertainty,
        and the unit SDC charges it at the flop that captures a path (see

@@ -507,6 +507,15 @@ COVERAGE=1`, `make coverage-report` and `make mutants`. Each test therefore
 runs once in CI, and a test that fails fails the run before the coverage
 figures are read. `make pnr` and `make gls` stay outside CI.
 
+The last run of `.ci/run` here, on a fresh clone with an empty HOME, ran with a
+detailed routing of 17 GB on four threads beside it, so it was started with
+`BIN_JOBS=2 JOBS=3`. It passed lint, elab, every test (29 deparser, 49 parser,
+58 stage and 16 joined runs, with the one listed expected failure), the
+coverage figures of the three blocks and the 33 proofs in 42 minutes, and its
+planted faults were still running when these notes were written. The time on
+an idle 8-core machine has not been measured, so the 30-minute aim is not yet
+shown.
+
 `make mutants` plants each fault in its own copy of the tree and builds only
 the testbench that its row names, with `QUICK=1` (no C++ optimization, with
 assertions). The run passes `+STOP_AT_FAIL`, so the deparser's and parser's top-level
