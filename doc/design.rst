@@ -185,9 +185,11 @@ placement density is not the cause. The crossbar at ``lanes4`` left 54,014 at
 25 % utilization.
 
 A run of the packet pipeline at 35 % and 0.45 was left to go on past its
-first pass, and its second pass cut the violations from 20,267 to 4,193, so
-the router does converge there. ``make pnr-drc-bins`` bins the violations of
-that second pass by the cell master under each one and by its distance from
+first pass, and it converged: 20,267 violations after the first pass, then
+4,193, 3,994, 150, 17, 4, 4, 1, 1 and none after the ninth, in 3.5 hours at up
+to 18.7 GB. It passes ``make pnr`` with no change to the unit, so the earlier
+runs were only stopped too early. ``make pnr-drc-bins`` binned the violations
+of its second pass by the cell master under each one and by its distance from
 the die edge and the nearest port:
 
 .. list-table::
@@ -228,15 +230,14 @@ the die edge and the nearest port:
      -
 
 Of the 4,193, 57 % are end-of-line keep-out and 49 % end-of-line keep-out on
-M2. Only 129 lie within 20 um of the die edge and 550 within 5 um of a port, so
-the unit's 7,549 ports are not the cause. The violations sit on one cell
-master, ``AO221x1``, whose pins the router cannot reach cleanly in a dense
-row, and to a lesser degree on ``AO32x1``. ``syn/pnr/gdp_pkt_pipe.mk`` now
-keeps synthesis off both. The run without that change was still in its third
-pass when these figures were taken, and no run with it has been made. The
-crossbar's gather is mostly ``AO32x1`` (8,515 of about 30,000 cells at
-``lanes4``), which points at the same cause there, but its violations have not
-been binned.
+M2. Only 129 lie within 20 um of the die edge and 550 within 5 um of a port,
+so the unit's 7,549 ports are not what slows the router. The violations
+gather on the ``AO221x1`` cells, whose pins the router reaches only after
+several passes in a dense row, and to a lesser degree on ``AO32x1``. Keeping
+synthesis off both would likely shorten the routing, but no run has tried it.
+The crossbar's gather is mostly ``AO32x1`` (8,515 of about 30,000 cells at
+``lanes4``), and its run was stopped after the first pass, so whether it
+converges is still open. Its violations have not been binned.
 
 Changes from the original plan
 ------------------------------

@@ -28,34 +28,6 @@ weaknesses found by reading or by the gate-level check. Each has its reason.
        still come from runs before the uncertainty. A new run of the merger
        left 4,227 violations after its first detailed routing pass and was
        stopped in its second pass, so it has no result
-   * - No routed layout of the packet pipeline
-     - The release check of ``make pnr`` is not met for ``gdp_pkt_pipe``. Five
-       runs were made. The first had -75 ps of setup slack at WC after clock
-       tree synthesis, because the SDC took the gated tree as 350 ps deep
-       against 483 ps. The second had -67.5 ps on ``i_xbar_idle`` to
-       ``o_idle``, because the SDC left 150 ps for about 220 ps of idle logic,
-       and ran out of memory in detailed routing. The third and fourth, with
-       the idle budgets split along the whole chain and the current RTL at
-       45 % utilization, were clean through global routing and left 21,776
-       violations after the first detailed routing pass. Both were stopped in
-       the second pass, at 16,966 violations in the fourth. The fifth, on the
-       current RTL and SDC with the uncertainty at 35 % utilization and a
-       density of 0.45, reached global routing with 32.4 ps of setup slack at
-       WC and 0.4 ps of hold slack at BC, and the stage gate enable at
-       822.3 ps and 338.0 ps (``make pnr-sta PNR_STAGE=grt``). Its first
-       detailed routing pass took 33 minutes and 17.7 GB and left 20,267
-       violations, 14,734 of them on M2 (8,295 end-of-line keep-out). It was
-       stopped 30 % into the second pass, at 15,842 violations, to free the
-       machine for the rest of the release work. A sixth run with the same
-       settings was left running past its first pass, which again left
-       20,267 violations. Its second pass ended at 4,193, so the router
-       converges there, and it was in its third pass when these notes were
-       written. The violations of the second pass sit on the ``AO221x1``
-       cells (1,533 on 1,529 cells) and to a lesser degree on ``AO32x1``, not
-       by the ports (``make pnr-drc-bins``, see Layout in
-       ``doc/design.rst``). Synthesis is now kept off both cells for this
-       unit, and no run with that change has been made.
-       Routed timing, hold and the DRC count of this unit are not measured
    * - No routed layout of the crossbar
      - The release check of ``make pnr`` is not met for ``gdp_hdr_xbar``. At
        ``UNIT_SIZE=lanes8`` and 40 % utilization, global routing was still

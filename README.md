@@ -61,7 +61,7 @@ Every figure in this README stands beside its target and the make target that
 measured it. Two release checks are not met, and `doc/known_issues.rst` gives
 each with its reason:
 
-- `make pnr` has no routed result for the packet pipeline and the crossbar.
+- `make pnr` has no routed result for the crossbar.
 - The merger, decoder, tables and updater were laid out before the clock
   uncertainty was added, and they have not been laid out again against it.
 
@@ -160,6 +160,7 @@ are not yet repeated, as `doc/known_issues.rst` lists:
 | Unit, size | Cells | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Clock gate enables, setup WC / hold BC (ps) | DRC |
 |---|---|---|---|---|---|---|
 | `make pnr UNIT=gdp_out_framer`, current SDC | 3,803 | 648 | 65.2 | 34.1 | 461.1 / 127.5 | 0 |
+| `make pnr UNIT=gdp_pkt_pipe`, current SDC, 35 % utilization | 43,825 | 7,854 | 50.0 | 2.4 | 848.3 / 319.1 | 0 |
 | `make pnr UNIT=gdp_payload_merger`, SDC without the uncertainty | 14,153 | 1,850 | 89.7 | 22.2 | 1,256.7 / 201.2 | 0 |
 | `make pnr UNIT=gdp_valid_decoder`, SDC without the uncertainty | 16,686 | 2,797 | 97.7 | 21.7 | 948.6 / 361.6 | 0 |
 | `make pnr UNIT=gdp_pnr_tables` (16 tiles as macros), SDC without the uncertainty | 13,796 | 3,482 | 38.1 | 3.5 | no clock gate | 0 |
@@ -170,14 +171,17 @@ SDC gives it (the framer's `o_beat_ready`, the merger's
 `o_hdr_ready`, the decoder's `o_emitted_p2`, the program word `o_prog` of the
 tables). The block's area figure stays the one from `make synth`.
 
-Two units have no routed result, and the release check of `make pnr` is not
-met for them. Each ran through global routing, and the table gives its timing
+The packet pipeline's detailed routing took nine passes and 3.5 hours at up
+to 18.7 GB (20,267 violations after the first pass, then 4,193, 3,994, 150,
+17, 4, 4, 1, 1 and none). Earlier runs had been stopped in the second pass.
+
+The crossbar has no routed result, and the release check of `make pnr` is not
+met for it. It ran through global routing, and the table gives its timing
 there, with wires estimated from the global routes, as
 `make pnr-sta PNR_STAGE=grt` reports it:
 
 | Unit, size | Cells after synthesis | Setup slack WC (ps) | Hold slack BC (ps) | Clock gate enables, setup WC / hold BC (ps) | Detailed routing |
 |---|---|---|---|---|---|
-| `gdp_pkt_pipe`, 35 % utilization, current RTL and SDC | 40,934 | 32.4 | 0.4 | 822.3 / 338.0 | 20,267 violations after the first pass, 15,842 when stopped in the second |
 | `gdp_hdr_xbar`, `lanes4`, SDC without the uncertainty | 29,930 | 121.0 | 37.3 | 1,351.7 / 247.3 | stopped with 54,014 violations after the first pass |
 
 The crossbar ran on the RTL before the width names, which Yosys proved
