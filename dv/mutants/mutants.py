@@ -16,14 +16,14 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 BLOCKS = {
     "deparser": {"table": "mutants.tsv", "dv": "dv", "top": "top", "unit_target": "unit-bin-",
                  "top_target": "top-bin", "scapy": "dv/scripts/gdp_scapy.py",
-                 "slow": ["top/", "unit/decoder", "unit/apb", "unit/framer"]},
+                 "slow": ["top/", "unit/decoder", "unit/apb", "unit/framer"], "quick": True},
     "parser": {"table": "parser_mutants.tsv", "dv": "dv/parser", "top": "parser",
                "unit_target": "parser-unit-bin-", "top_target": "parser-top-bin",
                "scapy": "dv/parser/scripts/prs_scapy.py",
-               "slow": ["top/", "unit/stage", "unit/apb", "unit/ingress"]},
+               "slow": ["top/", "unit/stage", "unit/apb", "unit/ingress"], "quick": False},
     "ma": {"table": "ma_mutants.tsv", "dv": "dv/ma", "top": "ma", "unit_target": "ma-unit-bin-",
            "top_target": "ma-top-bin", "scapy": "dv/parser/scripts/prs_scapy.py",
-           "slow": ["top/", "unit/salu", "unit/match"]},
+           "slow": ["top/", "unit/salu", "unit/match"], "quick": True},
 }
 BLOCK = BLOCKS["deparser"]
 TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
@@ -174,9 +174,11 @@ def run_one(row, build, timeout):
     name = name.split()[0]
     target = BLOCK["unit_target"] + name if kind == "unit" else BLOCK["top_target"]
     build_dir = "build" if BLOCK is BLOCKS["deparser"] else "build/" + BLOCK["top"]
-    # Build without C++ optimization, because one short run follows each build
+    # Build without C++ optimization where each test is short, because one run follows each
+    # build. The parser's unit tests run for minutes, and unoptimized they pass the time limit.
     done = subprocess.run(["make", "-C", tree, "--no-print-directory", target, "BUILD=build",
-                           "BUILD_JOBS=1", "QUICK=1"], capture_output=True, text=True)
+                           "BUILD_JOBS=1", "QUICK=%d" % BLOCK["quick"]], capture_output=True,
+                          text=True)
     if done.returncode != 0:
         return row, "no build"
 

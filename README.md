@@ -521,8 +521,10 @@ an idle 8-core machine has not been measured, so the 30-minute aim is not yet
 shown.
 
 `make mutants` plants each fault in its own copy of the tree and builds only
-the testbench that its row names, with `QUICK=1` (no C++ optimization, with
-assertions). The run passes `+STOP_AT_FAIL`, so the deparser's and parser's top-level
+the testbench that its row names, for the deparser and the stage with
+`QUICK=1` (no C++ optimization, with assertions). The parser's rows keep the
+optimized build, because its unit tests run for minutes and pass the time
+limit unoptimized. The run passes `+STOP_AT_FAIL`, so the deparser's and parser's top-level
 testbenches and the crossbar and merger unit testbenches end at their first
 failing check. A
 row counts as killed only when its test reports a failure or its assertion or
