@@ -269,7 +269,8 @@ Actions
    * - INST_EN, INSTANCE
      - Set bitmap bit INSTANCE
    * - EXT_EN, EXT_BASE
-     - Copy the header into the PHV from byte EXT_BASE on
+     - Copy the header's first 64 bytes or fewer into the PHV from byte
+       EXT_BASE on
    * - PROG_EN, PROG
      - Set the emit program index
    * - IP_MARK, IP_V6
@@ -297,10 +298,17 @@ the parse ends with DEPTH and P is the position after it.
 PHV and program
 ~~~~~~~~~~~~~~~
 
-The PHV starts at zero. A taken header with EXT_EN writes PHV bytes EXT_BASE
-to EXT_BASE + len - 1 with the header's bytes in wire order, and bytes past
-PHV byte 223 are dropped. Where two extracted headers overlap, the one taken
-later wins. The bitmap starts at zero and each INST_EN sets its bit.
+The PHV starts at zero. A taken header with EXT_EN writes its first n bytes,
+with n the smaller of len and 64, to PHV bytes EXT_BASE to EXT_BASE + n - 1 in
+wire order, and bytes past PHV byte 223 are dropped. Where two extracted
+headers overlap, the one taken later wins. The bitmap starts at zero and each
+INST_EN sets its bit.
+
+A header longer than 64 bytes is parsed whole and moves the position by its
+full length, but only its first 64 bytes reach the PHV, and no cause is set.
+The PHV bytes from EXT_BASE + 64 on keep what earlier headers wrote. The
+deparser's slots are at most 64 bytes long, so every header that a program
+emits is extracted whole.
 
 The program index starts at the default program (PROGS.DEFAULT) and each taken
 header with PROG_EN sets it, so the last one wins. A packet with any error

@@ -41,6 +41,7 @@ PHV_BYTES = graph_data.PHV_BYTES
 WINDOW = 256
 WINDOW_BEATS_BYTES = 256
 MAX_LOOKUPS = 10
+EXT_BYTES = 64
 
 CAUSE_NO_MATCH = 1 << 0
 CAUSE_DEPTH = 1 << 1
@@ -510,7 +511,7 @@ def walk_graph(entries, frame, tuser, gen=0):
         if action["INST_EN"]:
             result.bitmap |= 1 << action["INSTANCE"]
         if action["EXT_EN"]:
-            for index in range(length):
+            for index in range(min(length, EXT_BYTES)):
                 if action["EXT_BASE"] + index < PHV_BYTES:
                     result.phv[action["EXT_BASE"] + index] = byte(position + index)
         if action["PROG_EN"]:

@@ -5,6 +5,9 @@ package prs_model_pkg;
   import gdp_pkg::*;
   import gdp_prs_pkg::*;
 
+  // Bytes of one header that extraction copies into the PHV
+  localparam int unsigned PRS_EXT_BYTES = 64;
+
   // Register offsets
   localparam bit [11:0] PRS_ID = 12'h000;
   localparam bit [11:0] PRS_CTRL = 12'h004;
@@ -344,7 +347,7 @@ package prs_model_pkg;
         // Apply the action
         if (a.inst_en) result.bitmap[a.inst] = 1;
         if (a.ext_en)
-          for (int unsigned j = 0; j < len; j++)
+          for (int unsigned j = 0; j < len && j < PRS_EXT_BYTES; j++)
           if (a.ext_base + j < 224) result.phv[8*(a.ext_base+j)+:8] = at(pos + j);
         if (a.prog_en) prog = a.prog;
         if (a.l4_mark && !l4_found) begin

@@ -9,6 +9,7 @@ module tb_extract;
   localparam int TIMEOUT_CYCLES = 200000;
   localparam int PROGRESS_EVERY = 500;
   localparam int NUM_LANES = MAX_LOOKUPS / 2;
+  localparam int EXT_BYTES = 64;
 
   // Ticks after the turn at which the last stage and extraction see a packet
   localparam int X_SLOT_FIRST = 18;
@@ -122,13 +123,18 @@ module tb_extract;
     return hdr;
   endfunction
 
+  // Bytes of a header that reach the PHV
+  function automatic int ext_len(hdr_t hdr);
+    return (int'(hdr.len) > EXT_BYTES) ? EXT_BYTES : int'(hdr.len);
+  endfunction
+
   // Apply headers 0 to 9 in order onto a zero PHV
   function automatic logic [PHV_W-1:0] model_phv(logic [WIN_W-1:0] window,
                                                  hdr_t [MAX_LOOKUPS-1:0] hdrs);
     logic [PHV_W-1:0] result = '0;
     for (int index = 0; index < MAX_LOOKUPS; index++) begin
       if (hdrs[index].en) begin
-        for (int k = 0; k < int'(hdrs[index].len); k++) begin
+        for (int k = 0; k < ext_len(hdrs[index]); k++) begin
           int target = int'(hdrs[index].base) + k;
           int source = int'(hdrs[index].start) + k;
           if (target < PHV_BYTES) begin
@@ -154,7 +160,7 @@ module tb_extract;
   function automatic logic [PHV_BYTES-1:0] footprint(hdr_t hdr);
     logic [PHV_BYTES-1:0] bytes = '0;
     if (hdr.en) begin
-      for (int k = 0; k < int'(hdr.len); k++) begin
+      for (int k = 0; k < ext_len(hdr); k++) begin
         if (int'(hdr.base) + k < PHV_BYTES) bytes[int'(hdr.base)+k] = 1'b1;
       end
     end
@@ -165,13 +171,14 @@ module tb_extract;
   function automatic void count_corners(hdr_t [MAX_LOOKUPS-1:0] hdrs);
     for (int index = 0; index < MAX_LOOKUPS; index++) begin
       hdr_t hdr = hdrs[index];
-      int   stop = int'(hdr.base) + int'(hdr.len);
+      int   stop = int'(hdr.base) + ext_len(hdr);
       if (!hdr.en && hdr.len != 0 && hdr.base < PHV_BYTES) tally["en_clear"]++;
       if (hdr.en && hdr.len == 0) tally["zero_len"]++;
       if (hdr.en && hdr.len != 0 && hdr.base >= PHV_BYTES) tally["base_224_up"]++;
       if (hdr.en && hdr.base < PHV_BYTES && stop > PHV_BYTES) tally["past_223"]++;
       if (hdr.en && stop == PHV_BYTES) tally["ends_at_223"]++;
       if (hdr.en && hdr.len != 0 && hdr.start < hdr.base) tally["rotate_wrap"]++;
+      if (hdr.en && int'(hdr.len) > EXT_BYTES && stop < PHV_BYTES) tally["longer_than_64"]++;
       for (int later = index + 1; later < MAX_LOOKUPS; later++) begin
         if ((footprint(hdr) & footprint(hdrs[later])) != '0) begin
           if ((index < NUM_LANES) == (later < NUM_LANES)) tally["overlap_in_step"]++;
@@ -284,6 +291,22 @@ module tb_extract;
     hdrs[5] = make_hdr(1, 120, 20, 10);
     hdrs[9] = make_hdr(0, 150, 60, 0);
     add_case("step_two_wins", counting, hdrs);
+
+    // Headers longer than 64 bytes over a full PHV keep the PHV past their 64th byte
+    hdrs = '0;
+    for (int index = 0; index < 4; index++) hdrs[index] = make_hdr(1, 56 * index, 56, 56 * index);
+    hdrs[5] = make_hdr(1, 100, 65, 20);
+    hdrs[6] = make_hdr(1, 1, 254, 90);
+    hdrs[9] = make_hdr(1, 120, 100, 150);
+    add_case("longer_than_64", counting, hdrs);
+
+    // Every length around the limit in lane 4 of the second step
+    for (int len = EXT_BYTES - 2; len <= EXT_BYTES + 2; len++) begin
+      hdrs = '0;
+      for (int index = 0; index < 4; index++) hdrs[index] = make_hdr(1, 56 * index, 56, 56 * index);
+      hdrs[MAX_LOOKUPS-1] = make_hdr(1, 30, len, 70);
+      add_case("length_limit", counting, hdrs);
+    end
 
     // Nothing to extract
     add_case("no_headers", random_window(), '0);
@@ -434,6 +457,7 @@ module tb_extract;
         "past_223",
         "ends_at_223",
         "rotate_wrap",
+        "longer_than_64",
         "overlap_in_step",
         "overlap_across_steps",
         "x_after_y",

@@ -323,13 +323,13 @@ module tb_model;
     expected.cause = 6'h08;
     check_result("short", expected, model.predict(make_packet("s", bytes)));
 
-    // End at 255 in a packet of 255 bytes
+    // End at 255 in a packet of 255 bytes, extracting the 235-byte header's first 64 bytes
     while (bytes.size() < 255) bytes.push_back(bytes.size());
     bytes[20] = 27;
     graph.add_entry(1, key(0, 8'h01), {1'b1, 8'hFF, 32'h0}, 1, act0(8'h00), act1(19, 0, 3, 1), act2(
                     1, 1, 1, 20), act3(0, 0, 0, 0));
     model = load(graph);
-    expected = result_of(phv_of(bytes, 20, 224, phv_of(bytes, 0, 20), 20), 32'h3, 4'h0, 255);
+    expected = result_of(phv_of(bytes, 20, 84, phv_of(bytes, 0, 20), 20), 32'h3, 4'h0, 255);
     check_result("end at 255", expected, model.predict(make_packet("e255", bytes)));
 
     // End at 256 in four full beats, WINDOW without SHORT
