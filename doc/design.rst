@@ -167,30 +167,221 @@ handshakes.
 Layout
 ------
 
-Each unit is laid out on its own (see the README), and its ports carry the
-budgets of ``syn/pnr/constraint.sdc``. The clock uncertainty of 80 ps for
-setup and 20 ps for hold is charged once per register-to-register path, at the
-flop that captures it. The outputs of a unit are therefore timed against the
+The block is 285,201 cells after ``make synth``, too many to lay out at once,
+so ``make pnr`` takes one unit at a time through the stock OpenROAD flow on
+asap7. You name the unit, and a reduced size where it has one:
+
+.. code-block:: sh
+
+   make pnr UNIT=gdp_payload_merger
+   make pnr UNIT=gdp_hdr_xbar UNIT_SIZE=lanes4
+
+Every unit runs from ``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc`` at
+3.125 ns, with the WC corner for setup and BC for hold, and its own
+``syn/pnr/<unit>.mk`` sets its utilization and placement density. A unit
+under 40,000 cells runs at full size. The program table and the register file
+run together as ``gdp_pnr_tables``, with the 16 ``fakeregfile_32x46`` tiles as
+macros. When the flow ends, ``syn/pnr_report.py`` fails the target on a missing report or
+section, an unrouted net, a router DRC violation or negative slack at either
+corner, and it reports the enables of the clock gates on their own.
+
+Area by unit
+~~~~~~~~~~~~
+
+``make synth BLOCK=deparser`` gives the area of each unit against its row in
+the plan. The block figure of 37,454 um2 meets its target because the margin
+row and the smaller units absorb the rows that are exceeded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Unit
+     - Area (um2)
+     - Plan row (um2)
+   * - ``gdp_hdr_xbar``
+     - 15,304
+     - 11,500
+   * - ``gdp_pkt_pipe``
+     - 7,236
+     - 6,000
+   * - ``gdp_field_updater``, with its three masked sums
+     - 6,875
+     - 4,500
+   * - Tables and APB (``gdp_rf_1r1w`` tiles, ``gdp_apb_regs``,
+       ``gdp_prog_table``)
+     - 3,022
+     - 2,800
+   * - ``gdp_valid_decoder``
+     - 2,674
+     - 2,800
+   * - ``gdp_payload_merger``
+     - 1,812
+     - 2,500
+   * - ``gdp_out_framer``
+     - 532
+     - 1,500
+
+Constraints
+~~~~~~~~~~~
+
+The SDC gives every port of a unit its own minimum and maximum delay, from
+what drives or loads it in the block. The clock uncertainty of 80 ps for setup
+and 20 ps for hold is charged once per register-to-register path, at the flop
+that captures it. The outputs of a unit are therefore timed against the
 virtual clock, which carries no uncertainty, and the next unit's inputs are
 timed into its flops with it. Charging it at every unit boundary as well would
 take 80 ps from each unit along the ready chain (framer, merger, crossbar and
 packet pipeline), although the chain is one path of one cycle.
 
-Two units route globally without overflow and then leave thousands of
-violations after the first pass of detailed routing. The packet pipeline left
-21,776 at 45 % utilization and a placement density of 0.55, and 20,267 at
-35 % and 0.45, about 70 % of them on M2 and most of those end-of-line
-keep-out. Spreading the cells by a third changed the count by 7 %, so
-placement density is not the cause. The crossbar at ``lanes4`` left 54,014 at
-25 % utilization.
+Reduced sizes
+~~~~~~~~~~~~~
 
-A run of the packet pipeline at 35 % and 0.45 was left to go on past its
-first pass, and it converged: 20,267 violations after the first pass, then
-4,193, 3,994, 150, 17, 4, 4, 1, 1 and none after the ninth, in 3.5 hours at up
-to 18.7 GB. It passes ``make pnr`` with no change to the unit, so the earlier
-runs were only stopped too early. ``make pnr-drc-bins`` binned the violations
-of its second pass by the cell master under each one and by its distance from
-the die edge and the nearest port:
+Two units are over 40,000 cells and run at a reduced size through their own
+parameters, whose defaults keep the full logic. Each size is chosen so that
+every pipeline stage keeps the longest path it has at full size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Unit
+     - Size
+     - Why it stands for the full size
+   * - ``gdp_hdr_xbar``
+     - ``lanes4`` (``GATHER_LANES`` of 4)
+     - Each of the 64 lanes is the same 224-to-1 byte select behind the same
+       X1 lane map, and lane resolution in X1 stays whole. The base of lane 63
+       and the carry into the next beat still pass every slot compare, all six
+       scan levels and the carry add. The run leaves out load, because each
+       byte of the X1 PHV register drives 4 gather lanes instead of 64
+   * - ``gdp_field_updater``
+     - ``ip4sums0`` (``IP4_SUMS`` of 0)
+     - The two IPv4 header sums and old-length reads run in parallel with the
+       UDP ones, and the UDP sum is the deepest of the three because of the
+       pseudo-header weighting in front of its tree. Both IPv4 slots take the
+       UDP sum and length word, so the checksum sums, length adders and wrap
+       flag of the last two stages keep every input they have at full size.
+       Before technology mapping, the longest path of each stage has the same
+       number of gate levels at both sizes (83, 30, 20, 28 and 27). No make
+       target makes this count
+
+Results
+~~~~~~~
+
+Each row is one run of ``make pnr`` with the unit and size given, but the
+crossbar's, which has timing after global routing only. Cells are
+counted after layout without fill and tap cells, and the area is the placed
+design area. The block's area figure stays the one from ``make synth``. The
+target of every row is the release check: every net routed, no DRC violation,
+and no negative setup slack at WC or hold slack at BC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 9 8 9 9 14 17
+
+   * - Unit, size
+     - Constraints
+     - Cells
+     - Area (um2)
+     - Setup slack WC (ps)
+     - Hold slack BC (ps)
+     - Clock gate enables, setup WC / hold BC (ps)
+     - DRC violations
+   * - ``gdp_out_framer``
+     - current
+     - 3,803
+     - 648
+     - 65.2
+     - 34.1
+     - 461.1 / 127.5
+     - 0
+   * - ``gdp_pkt_pipe``, 35 % utilization
+     - current
+     - 43,825
+     - 7,854
+     - 50.0
+     - 2.4
+     - 848.3 / 319.1
+     - 0
+   * - ``gdp_payload_merger``
+     - without the uncertainty
+     - 14,153
+     - 1,850
+     - 89.7
+     - 22.2
+     - 1,256.7 / 201.2
+     - 0
+   * - ``gdp_valid_decoder``
+     - without the uncertainty
+     - 16,686
+     - 2,797
+     - 97.7
+     - 21.7
+     - 948.6 / 361.6
+     - 0
+   * - ``gdp_pnr_tables``, 16 tiles as macros
+     - without the uncertainty
+     - 13,796
+     - 3,482
+     - 38.1
+     - 3.5
+     - no clock gate
+     - 0
+   * - ``gdp_field_updater``, ``ip4sums0``
+     - without the uncertainty
+     - 39,012
+     - 4,287
+     - 214.1
+     - 25.3
+     - 902.0 / 408.6
+     - 0
+   * - ``gdp_hdr_xbar``, ``lanes4``, 25 % utilization, after global routing
+       (``make pnr-sta PNR_STAGE=grt``)
+     - without the uncertainty
+     - 29,930 after synthesis
+     -
+     - 121.0
+     - 37.3
+     - 1,351.7 / 247.3
+     - not routed
+
+The worst setup path of each unit ends at a port, against the budget that the
+SDC gives it (the framer's ``o_beat_ready``, the merger's ``o_hdr_ready``, the
+decoder's ``o_emitted_p2``, the program word ``o_prog`` of the tables).
+
+The framer and the packet pipeline ran on the current RTL and SDC, and the
+updater on the current RTL before the clock uncertainty. The merger, the
+decoder and the tables ran on the RTL before the width names and the
+concurrent invariant checks, and the crossbar on the RTL before the width
+names. Yosys equivalence checks (``equiv_make``, ``equiv_simple`` and
+``equiv_induct``), which no make target runs, proved the layout parameters
+and the width names equal to the RTL before them, with 27,390 of 27,390 and
+115,151 of 115,151 cells proven. After the idle budgets of the SDC were split,
+``make pnr-sta`` gave the four units laid out before the uncertainty the same
+worst slacks as ``make pnr``, because no idle path is the worst path of a
+unit. Their routed databases were not kept after that, so they can only be
+timed against the uncertainty by a new run. A new run of the merger left
+4,227 violations after its first detailed routing pass and was stopped in its
+second pass.
+
+Detailed routing
+~~~~~~~~~~~~~~~~
+
+In ``make pnr UNIT=gdp_pkt_pipe`` the packet pipeline routes globally without
+overflow and then leaves thousands of violations after the first pass of
+detailed routing. It left
+21,776 at 45 % utilization and a placement density of 0.55, and 20,267 at 35 %
+and 0.45, about 70 % of them on M2 and most of those end-of-line keep-out.
+Spreading the cells by a third changed the count by 7 %, so placement density
+is not the cause. The run at 35 % and 0.45 was left to go on, and it
+converged after nine passes (20,267, 4,193, 3,994, 150, 17, 4, 4, 1, 1 and
+none) in 3.5 hours at up to 18.7 GB. It passes ``make pnr`` with no change to
+the unit, so the earlier runs were only stopped too early.
+
+``make pnr-drc-bins`` binned the violations of its second pass by the cell
+master under each one and by its distance from the die edge and the nearest
+port:
 
 .. list-table::
    :header-rows: 1
@@ -235,9 +426,31 @@ so the unit's 7,549 ports are not what slows the router. The violations
 gather on the ``AO221x1`` cells, whose pins the router reaches only after
 several passes in a dense row, and to a lesser degree on ``AO32x1``. Keeping
 synthesis off both would likely shorten the routing, but no run has tried it.
-The crossbar's gather is mostly ``AO32x1`` (8,515 of about 30,000 cells at
-``lanes4``), and its run was stopped after the first pass, so whether it
-converges is still open. Its violations have not been binned.
+
+The crossbar has no routed layout. In ``make pnr UNIT=gdp_hdr_xbar`` at
+``lanes8`` and 40 % utilization, global routing was still removing overflow
+after an hour and was stopped, so the crossbar runs at ``lanes4`` and 25 %. There global routing ends without
+overflow, and the first detailed routing pass took 68 minutes and 15.3 GB and
+left 54,014 violations, 33,759 of them on M2 (20,604 end-of-line keep-out and
+6,005 shorts). That run was stopped after the first pass, and its report was
+not kept. A later run at ``lanes4`` was placed, with the cells at 30 to 38 %
+of each 12 um square of the die and about 3,000 pins in each, and
+``AO32x1`` makes up 8,515 of its about 30,000 cells. It was stopped in global
+routing, and a run at ``lanes1`` in synthesis, to leave the memory to the
+packet pipeline's detailed routing. No violation report of the crossbar has
+been binned, so whether it converges like the packet pipeline, and why it
+does not route, is still open.
+
+Timing again
+~~~~~~~~~~~~
+
+``make pnr-sta UNIT=<unit> UNIT_SIZE=<size>`` times a unit that is already
+laid out against the current ``syn/pnr/constraint.sdc``, at both corners,
+without running the flow again. It reads the final database, or the database
+after global routing with ``PNR_STAGE=grt``, writes ``sta_<stage>.rpt`` and
+``sta_<stage>_paths.rpt`` next to the flow's own reports and judges them with
+``syn/pnr_report.py``, so it fails on the same timing faults as ``make pnr``.
+Set ``PNR_BUILD`` to time a copy of the layout folder.
 
 Changes from the original plan
 ------------------------------
@@ -267,3 +480,82 @@ Changes from the original plan
        aligned masked sum
    * - Commit rule R5 requires the named slots to be distinct
      - Two updates on one slot would write the same words
+
+Gate-level checks
+-----------------
+
+``make gls`` simulates the netlist of ``make synth`` (``GLS_NETLIST`` names
+another) with the platform's cell models and the project's own models of
+``fakeregfile_32x46`` and the clock gate cell. ``GLS_CHECKS`` picks the parts,
+which run in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Part
+     - Simulator
+     - What it checks
+   * - ``reset``
+     - Icarus
+     - Reset from X with the data inputs at zero. Every control output must be
+       known in each of the 64 cycles after reset
+   * - ``traffic``
+     - Icarus
+     - From X, the registers are read after reset, and a packet whose program
+       was never written is sent, then a packet through a committed 14-byte
+       program. Each packet, the counters and ERR_STATUS are checked, with
+       every control output known in every cycle and the data outputs known
+       on every beat
+   * - ``top``
+     - Verilator
+     - The top-level testbench is built on the netlist and runs the smoke and
+       known-answer tests with seed 1
+
+The two Icarus parts take about 3 minutes and 3 GB. The top-level part needs
+about 7 GB of free memory and took 68 and 73 minutes in its two runs on the
+8-core machine.
+
+For the Verilator build, the sequential cell models are copied with their
+timing-check notifier tied to 0 and a 10 ps clock-to-Q delay on each flop
+output. Verilator updates the cells' flop tables like blocking assignments, so
+flops on gated and ungated clocks would otherwise race. The netlist's C++ is
+compiled with clang at ``-O0`` (``GLS_CXX`` picks another compiler), because
+gcc 12 needs over 10 GB for some of its files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Check
+     - Result
+     - Make target
+   * - Control outputs known after a reset from X, data inputs at zero
+     - 448 of 448 checks over 64 cycles
+     - ``make gls GLS_CHECKS=reset``
+   * - Traffic from X, three cases
+     - 19 of 19 checks, no unknown output in 231 checked cycles
+     - ``make gls GLS_CHECKS=traffic``
+   * - Smoke test, seed 1
+     - 16 of 16 checks
+     - ``make gls GLS_CHECKS=top``
+   * - Known-answer test, seed 1
+     - 196 of 196 checks
+     - ``make gls GLS_CHECKS=top``
+   * - Control outputs known after a reset from X, data inputs unknown
+     - 448 of 448 checks, on the earlier netlist only
+     - the reset part's binary run with ``+DATA_X``
+
+Every row but the last is from the netlist of the current RTL. The earlier
+netlist came from the RTL before the layout parameters, the width names, the
+concurrent invariant checks and the packet pipeline's masking of the
+updater's causes. The first two of those changes are proved equal to the RTL
+before them, as described under Layout. The masking is a functional change.
+
+The packet pipeline clears UDP_ZERO and LEN_WRAP for a packet without a valid
+program, because that packet's updater results come from a table entry that
+may never have been written. Without the masking, the traffic part found
+ERR_STATUS bits 2 and 3 unknown after that packet (17 of 19 checks). The
+framer holds ``o_m_tlast`` and ``o_m_tuser`` low without a beat, because a
+netlist without that failed the reset part with both outputs unknown in every
+cycle (320 of 448 checks).

@@ -161,3 +161,84 @@ A register access is held in ``o_ra_req`` while ``o_ra_busy`` is set. The
 ingress issues its slot once and remembers that until ``o_ra_busy`` falls. The
 salu raises ``o_ra_done`` with the read data from registers in the slot's
 first cycle 8, and the register file clears the busy bit at the end of it.
+
+Layout
+------
+
+The stage has not been laid out, and ``make pnr`` has no configuration for its
+units. ``make synth BLOCK=ma`` times the netlist before placement with ideal
+clocks and no wires, and it names the paths below, which a layout must keep
+within the cycle. Each is given with its worst setup slack at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Path
+     - Start
+     - Slack (ps)
+   * - Forwarded update loop, result register to result register
+     - ``u_salu`` result register
+     - 2,025
+   * - Array read into the update
+     - register array tile
+     - 1,818
+   * - Key container selects
+     - ``u_ingress`` skid read pointer
+     - 2,343
+   * - Action source A selects
+     - ``u_action`` action RAM read flag
+     - 2,228
+   * - Stateful operand selects
+     - ``u_action`` action RAM read flag
+     - 1,616
+   * - Match way read address
+     - ``u_regs`` row index
+     - 1,868
+   * - Register array read address
+     - ``u_action`` action RAM read flag
+     - 2,309
+   * - Action table read address
+     - ``u_regs`` action address
+     - 1,980
+
+``make synth BLOCK=ma`` gives the area of each unit against its row in the
+plan. The rows add up to 20,100 um2, and with a margin of 3,900 um2 they make
+the target of 24,000 um2. A ``fakeregfile_128x64`` tile is 275 um2 in its
+Liberty file, so the 20 tiles of the ways and arrays take 5,504 um2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Unit
+     - Area (um2)
+     - Plan row (um2)
+   * - Ingress, with the input skid and the PHV copies (``gdp_ma_ingress``)
+     - 4,535
+     - 4,300
+   * - Key and hashes (``gdp_ma_key``)
+     - 1,849
+     - 1,300
+   * - Match, with its 12 tiles (``gdp_ma_match``, 1,170 of logic and the
+       valid bits)
+     - 4,540
+     - 4,000
+   * - Action, with its 10 tiles (``gdp_ma_action``, 4,230 of logic)
+     - 5,055
+     - 3,800
+   * - Stateful ALUs, with their 8 tiles (``gdp_ma_salu``, 1,392 of logic)
+     - 3,691
+     - 4,500
+   * - Output buffer (``gdp_ma_out``)
+     - 1,555
+     - 1,200
+   * - APB registers and configuration banks (``gdp_ma_apb_regs``)
+     - 1,390
+     - 1,000
+
+Gate-level checks
+-----------------
+
+No gate-level check has run on the stage's netlist, because ``make gls`` has
+no setting for the stage yet.

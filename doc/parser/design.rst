@@ -289,3 +289,105 @@ The block holds 13 window copies of 2,048 bits: two in the capture, two in
 each stage and one in extraction. They are the largest flop cost of the
 parser. The plan counted 12, with one capture buffer, which misses the
 throughput target as described under Hand-off.
+
+Layout
+------
+
+The parser has not been laid out, and ``make pnr`` has no configuration for
+its units, so no routed timing, hold or DRC figure exists for it. Before
+placement, ``make synth BLOCK=parser`` times every unit with over 0.9 ns of
+setup slack, with ideal clocks and no wire load.
+
+``make synth BLOCK=parser`` gives the area of each unit against its row in the
+plan. The plan's rows and a margin of 3,100 um2 add up to the block's target
+of 45,000 um2, which the block misses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Unit
+     - Area (um2)
+     - Plan row (um2)
+   * - ``gdp_prs_extract``, five lanes, its window and the PHV register
+     - 28,626
+     - 10,500
+   * - ``gdp_prs_stage``, five, with two window copies each
+     - 16,172
+     - 14,500
+   * - ``gdp_prs_tcam``, 64 entries and five lookup ports
+     - 13,422
+     - 10,500
+   * - ``gdp_prs_csum``
+     - 3,249
+     - 2,000
+   * - ``gdp_prs_ingress``, two window buffers
+     - 2,781
+     - 2,000
+   * - ``gdp_prs_out``
+     - 1,560
+     - 1,200
+   * - ``gdp_prs_apb_regs``
+     - 316
+     - 1,200
+
+Gate-level checks
+-----------------
+
+``make gls BLOCK=parser`` simulates the netlist of ``make synth BLOCK=parser``
+with the platform's cell models and the project's model of the clock gate
+cell, in the same parts as the deparser's checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Part
+     - Simulator
+     - What it checks
+   * - ``reset``
+     - Icarus
+     - Reset is held for 4 cycles from X with the data inputs at zero, and an
+       APB read of ID starts in the first cycle after it. ``o_s_tready``,
+       ``o_m_tvalid``, ``o_m_tlast``, ``o_m_tuser``, ``o_phv_valid``,
+       ``o_phv_error``, ``o_phv_cause``, ``o_pready`` and ``o_pslverr`` must be
+       known in each of the 64 cycles after reset
+   * - ``traffic``
+     - Icarus
+     - From X, a graph of four entries is loaded (Ethernet, IPv4 with IHL 5
+       and protocol 17, UDP, and an 0x88B5 frame) and four packets are sent
+       back to back while the PHV port is stalled for 60 cycles. Each PHV and
+       its metadata, the packet output, the counters and ERR_STATUS are
+       compared with values worked out from the specification, and every
+       control output must be known in every cycle
+   * - ``top``
+     - Verilator
+     - ``tb_parser`` is built on the netlist and runs the smoke and
+       known-answer tests
+
+Icarus 13 cannot compile the reference model, so the traffic part's expected
+values are written into its testbench. The model gives the same values under
+Verilator. The two Icarus parts take about 10 minutes and up to 6 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Check
+     - Result
+     - Make target
+   * - Control outputs known after a reset from X, data inputs at zero, and
+       the ID read
+     - 595 of 595 checks
+     - ``make gls BLOCK=parser GLS_CHECKS=reset``
+   * - Traffic from X, four packets
+     - 52 of 52 checks, no unknown output in 282 checked cycles
+     - ``make gls BLOCK=parser GLS_CHECKS=traffic``
+   * - Smoke and known-answer tests on the netlist
+     - not run
+     - ``make gls BLOCK=parser GLS_CHECKS=top``
+
+The packet output holds ``o_m_tlast`` and ``o_m_tuser`` low without a beat, and
+the PHV port holds the error flag and causes low without a PHV. The parser's
+first netlist did not, and its reset part found those four outputs unknown in
+all 64 cycles (339 of 595 checks).
