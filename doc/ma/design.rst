@@ -167,8 +167,8 @@ Layout
 
 The stage has not been laid out, and ``make pnr`` has no configuration for its
 units. ``make synth BLOCK=ma`` times the netlist before placement with ideal
-clocks and no wires, and it names the paths below, which a layout must keep
-within the cycle. Each is given with its worst setup slack at the slow corner.
+clocks and no wires, and its report names the paths below, each with its worst
+setup slack at the slow corner.
 
 .. list-table::
    :header-rows: 1
