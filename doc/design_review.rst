@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the
+The plan was reviewed before any design work, and the review had only the
 requirements and the plan. Each finding below comes with the case that broke
 the plan, the fix that the design carries, and the test or run that covers it.
 Findings DR-1 to DR-11 come from the first review. SR-1 to SR-4 come from a
@@ -110,21 +110,27 @@ plan.
      - ``make synth`` area by unit (37,454 um2 in all, against 41,252 um2
        before the gates), and every top-level test in ``make test`` runs
        through the gates. ``make pnr`` times the gate enables on their own
-       after clock tree synthesis, at both corners. The merger, decoder,
-       framer and updater meet with 1,257, 949, 541 and 902 ps of setup slack
-       at WC on their gate enables after routing (README layout table).
-       ``gdp_pkt_pipe`` and the crossbar have no routed layout. After global
-       routing, ``make pnr-sta PNR_STAGE=grt`` gives 904.8 and 1,351.7 ps of
-       setup slack at WC and 334.2 and 247.3 ps of hold slack at BC on their
-       gate enables, with estimated wires
+       after clock tree synthesis, at both corners. After routing they have
+       848.3 ps of setup slack at WC and 319.1 ps of hold slack at BC in
+       ``gdp_pkt_pipe`` (``make pnr UNIT=gdp_pkt_pipe``), and 461.1,
+       1,256.7, 948.6 and 902.0 ps of setup slack at WC in the framer,
+       merger, decoder and updater (``make pnr UNIT=<unit>``). The merger,
+       decoder and updater were routed before the clock uncertainty was
+       added. The crossbar has no routed layout, and after its global
+       routing ``make pnr-sta PNR_STAGE=grt`` gives its gate enables
+       1,351.7 ps of setup slack at WC and 247.3 ps of hold slack at BC, with
+       estimated wires. Results under Layout in Gerlach-DPRS design gives
+       every run
    * - DR-11
      - Area rows left out the slot state carried to the head and the program
        capture register
      - low
      - Rows updated from the margin
-     - ``make synth`` area by unit: decoder 2,633 um2 with its slot state,
-       tables and APB 2,986 um2 with the capture register (the README lists
-       every unit)
+     - ``make synth BLOCK=deparser`` area by unit: decoder 2,674 um2 with
+       its slot state, against its row of 2,800 um2, and tables and APB
+       3,022 um2 with the capture register, against 2,800 um2. The margin
+       row absorbs the 222 um2 by which the tables exceed their row (Area by
+       unit under Layout in Gerlach-DPRS design)
    * - SR-1
      - Unused slots have pop set and a valid index, so they count as popped
        headers and a total length of 100 becomes 52

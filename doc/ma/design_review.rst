@@ -1,7 +1,7 @@
 Match-action stage design review
 ================================
 
-The stage's plan was reviewed before any design work by a reviewer who had the
+The stage's plan was reviewed before any design work, and the review had the
 requirements, the plan, and the deparser's and parser's specifications for the
 neighbouring ports. Each finding below comes with the case that broke the
 plan, the fix that the design carries, and the test or run that covers it.
@@ -61,7 +61,8 @@ are runs of ``make test``: ``ma/top/<test>`` from ``dv/ma/top/tests.txt`` and
      - Rows re-costed with the flops kept off ``DFFHQx4``, the selects and
        the merge counted, the margin cut to 3,900 um2. The target stays under
        24,000 um2
-     - ``make synth BLOCK=ma``, area by unit in the README
+     - ``make synth BLOCK=ma``, area by unit under Layout in Gerlach-DPRS
+       match-action stage design
    * - MR-5
      - Output stalled from cycle 100, P1 and P2 accepted at 100 and 101, SWAP
        at 150: P1 and P2 are admitted after the SWAP and use the new bank. A

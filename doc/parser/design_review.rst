@@ -1,7 +1,7 @@
 Parser design review
 ====================
 
-The parser plan was reviewed before any design work by a reviewer who had the
+The parser plan was reviewed before any design work, and the review had the
 requirements, the deparser's architecture and specification, and the plan.
 Each finding below comes with the case that broke the plan, the fix that the
 design carries, and the test or run that covers it. Test names are runs of
