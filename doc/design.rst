@@ -5,7 +5,8 @@ The block has two pipelines. The packet pipeline takes one PHV per cycle,
 reads its program, decodes the slots, computes the field updates and ends in a
 head register. The beat pipeline turns the packet at the head into header
 beats, joins them with the payload and frames the output stream. What you see
-at the ports and registers is specified in ``interface.rst``.
+at the ports and registers is specified in Gerlach-DPRS interface
+specification.
 
 Units
 -----

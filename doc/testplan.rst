@@ -365,7 +365,7 @@ Formal proofs
 and run time as it ends. The target fails on any result other than PASS, so a
 counterexample, an undecided induction, an error or a time-out stops it. A
 proof marked ``xfail`` in the list counts as a known failure only when it
-ends with a counterexample, and it is then listed in ``known_issues.rst``.
+ends with a counterexample, and it is then listed in Known issues.
 Every task carries its own ``timeout`` in its ``.sby`` file.
 
 Each harness in ``formal/`` instantiates the units, models their neighbours
@@ -479,7 +479,7 @@ answered sat to an unsat bit-vector query from the merger harness (a 64-bit
      - A COMMIT that passes rules R1 to R5 and writes the table entry is
        reachable
      - smtbmc
-     - cover, depth 69, step 68 only
+     - cover, depth 69 (steps 0 to 68), step 68 only
      - The master writes the 32 staged slots in order and then the COMMIT.
        Data, strobes and idle cycles are free
    * - ``fifo_cover``, ``xbar_cover``, ``apb_cover``, ``table_cover``,
@@ -492,7 +492,7 @@ answered sat to an unsat bit-vector query from the merger harness (a 64-bit
      - cover, depth 8 to 14
      - As the matching proof
 
-``merger_data`` is bounded, for the reasons given in ``known_issues.rst``.
+``merger_data`` is bounded, for the reasons given in Known issues.
 ``merger_progress`` turns every lemma into an assumption and keeps
 ``a_out_progress`` as its only assertion. This is sound because
 ``merger_prog_lemmas`` proves the same lemmas on the same harness with the same

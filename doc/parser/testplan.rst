@@ -204,8 +204,8 @@ Formal proofs
 -------------
 
 ``make formal BLOCK=parser`` runs the proofs listed in
-``formal/parser/proofs.txt`` in the way the deparser's test plan
-(``doc/testplan.rst``) describes, with build folders under
+``formal/parser/proofs.txt`` in the way described under Formal proofs in
+Gerlach-DPRS test plan, with build folders under
 ``$(BUILD)/formal/parser``.
 
 STATUS.DRAIN is formed from registers in the same cycle, with no register
@@ -274,9 +274,9 @@ parser's.
 
 The figures count the files ``rtl/gdp_prs_*.sv`` and
 ``rtl/gdp_parser_top.sv``. The shared clock gate and FIFO are counted with the
-deparser. Points are counted and assertion sections are left out as the
-deparser's test plan (``doc/testplan.rst``) describes. The target fails in any
-of these cases:
+deparser. Points are counted and assertion sections are left out as described
+under Coverage in Gerlach-DPRS test plan. The target fails in any of these
+cases:
 
 * A run fails, or a run writes no data file.
 * The block is below 90 % of its lines or below 90 % of its branches.

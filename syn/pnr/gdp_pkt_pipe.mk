@@ -2,7 +2,8 @@
 
 # Spread the cells for pin access on M2
 # Going from 45 % and a density of 0.55 to these values cut the violations after the first
-# detailed routing pass by 7 % only, so density is not the cause (see Layout in doc/design.rst).
+# detailed routing pass by 7 % only, so density is not the cause (Detailed routing under Layout
+# in Gerlach-DPRS design).
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.45
 
