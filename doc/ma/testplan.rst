@@ -253,6 +253,129 @@ Banks, registers and reset
        and bank registers that read the shadow bank
      - 1
 
+Formal proofs
+-------------
+
+``make formal BLOCK=ma`` runs the proofs listed in ``formal/ma/proofs.txt``
+in the way described under Formal proofs in Gerlach-DPRS test plan, with
+build folders under ``$(BUILD)/formal/ma``. Each harness in ``formal/ma``
+flattens its unit and passes it through ``formalff -declockgate``, and holds
+``i_test_enable`` low. Every task starts in reset except ``salu_idle`` and
+``salu_cover``. Reset starts the 512-cycle clear sweep of the arrays, so these
+two start after a sweep instead, with no slot or access in flight and the
+array contents free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 12 16 24
+
+   * - Proof
+     - Properties
+     - Engine
+     - Kind
+     - Reduced
+   * - ``salu_slots``
+     - ``gdp_ma_salu`` matches a sequential model (``gdp_ma_salu_track``)
+       that applies every update once and in slot order, with stalls in any
+       cycle. Each PHV slot's output, each register access's done flag and
+       read data, the tracked array word and the clear sweep follow the
+       model, and a tile is never read and written at one address in the
+       same cycle. The slot rules (slots two cycles apart, at most one
+       register access in flight) are assumed at admission and proved as
+       lemmas
+     - smtbmc
+     - unbounded, k-induction depth 4
+     - The array model keeps one word of each array, at an index that the
+       solver picks and holds. Every other read, and the read data after a
+       cycle without a read, returns free data. The instruction, action data and PHV
+       are free but held while a PHV slot waits in cycle 6, the access
+       request is held while a register slot samples it, and CLEAR comes
+       only when the unit is idle
+   * - ``salu_idle``
+     - The ``salu_slots`` properties and lemmas, from the first cycle, so
+       that a fault shows in a short trace of traffic rather than after the
+       sweep
+     - smtbmc
+     - bounded, depth 14
+     - As ``salu_slots``, with the model started from the array contents
+   * - ``out_buffer``
+     - ``gdp_ma_out`` holds at most two entries, ``o_phv_valid`` is set
+       exactly while it holds an entry and ``o_advance`` is low exactly while it
+       holds two. A waiting output stays valid and unchanged, and every PHV
+       leaves once, in order, with its PHV and metadata unchanged
+     - smtbmc
+     - unbounded, k-induction depth 3
+     - One PHV, picked by the solver, is followed. PHV bit 0 marks it and is
+       clear on every other PHV. A PHV refused in cycle 8 is held
+   * - ``ingress``
+     - ``gdp_ma_ingress`` admits every accepted PHV once and in order, with
+       the bank of its handshake, its gateway result and its metadata. Slots
+       are never in adjacent cycles, the skid holds at most two PHVs, and no
+       admission cycle is left unused while a PHV or an access waits. A
+       register access is admitted once, as the read or write requested,
+       and at the latest once 32 PHVs have gone ahead of it
+     - abc pdr
+     - unbounded
+     - The PHV data, program, offset and checksum fields are cut to zero,
+       and bit 0 of the bitmap is a one-bit tag that marks the followed PHV.
+       The register file is a busy flag that rises freely and falls after
+       cycle 8 of its slot. The advance, enable, bank, configuration and
+       sweep flag are free
+   * - ``salu_cover``
+     - For each array, two slots on one word with a stall between them and
+       the later one a PHV, a PHV update forwarded from the slot ahead, and
+       a register read of a non-zero word
+     - smtbmc
+     - cover, depth 14
+     - As ``salu_idle``
+   * - ``out_cover``
+     - A PHV taken from a full buffer, and the followed PHV taken just after
+       the buffer was full with its output stalled
+     - smtbmc
+     - cover, depth 10
+     - As ``out_buffer``
+   * - ``ingress_cover``
+     - An access admitted after 32 PHVs while a PHV waits, the followed PHV
+       waiting behind one other, and the followed PHV reaching cycle 8 in
+       bank 1 with its gateway passed
+     - smtbmc (yices)
+     - cover, depth 72
+     - As ``ingress``
+
+The smtbmc tasks run on bitwuzla except ``ingress_cover``, which runs on
+yices.
+
+The lemmas name registers inside the units. In ``gdp_ma_salu`` they are
+``active_7_r``, ``result_active_r``, ``clearing_r``, ``clear_index_r`` and
+``old_word``, and each array's ``hash_r``, the cycle 7 registers of the
+instruction, index and operand, ``result_index_r`` and ``result_word_r``. In
+``gdp_ma_out`` they are the valid bits and contents of the head and tail
+entries. The ingress proof names none.
+
+The properties that name only ports and the observers also stand as
+concurrent assertions in bind files under ``dv/ma/sva/``. In simulation the
+observers' pick input is tied high, so each one follows the next PHV whenever
+it is free, and the stateful ALU observer models both arrays whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Bind file
+     - Bound into
+     - Test builds
+   * - ``gdp_ma_salu_sva.sv``
+     - ``gdp_ma_salu``
+     - ``ma/unit/salu``, ``ma/top``
+   * - ``gdp_ma_out_sva.sv``
+     - ``gdp_ma_out``
+     - ``ma/top``
+   * - ``gdp_ma_ingress_sva.sv``
+     - ``gdp_ma_ingress``
+     - ``ma/top``
+
+The last run of ``make formal BLOCK=ma`` passed all seven tasks.
+
 Coverage
 --------
 
@@ -268,9 +391,8 @@ sources in ``$(BUILD)/cov/ma/annotated``.
    make coverage BLOCK=ma BUILD=build JOBS=3 BIN_JOBS=1
 
 The figures count the files ``rtl/gdp_ma_*.sv`` and ``rtl/gdp_rf_128x64.sv``.
-Points are counted and assertion sections are left out as the deparser's test
-plan (``doc/testplan.rst``) describes. The target fails in any of these
-cases:
+Points are counted and assertion sections are left out as described under
+Coverage in Gerlach-DPRS test plan. The target fails in any of these cases:
 
 * A run fails, or a run writes no data file.
 * The block is below 90 % of its lines or below 90 % of its branches.
