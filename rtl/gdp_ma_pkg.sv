@@ -12,6 +12,42 @@ package gdp_ma_pkg;
   localparam int unsigned BYTE_BASE_16 = 32;
   localparam int unsigned BYTE_BASE_32 = 96;
 
+  // Container map. Call these with constants only, so that the map folds away at elaboration.
+  function automatic int unsigned container_bytes(int unsigned container);
+    if (container < CONT_BASE_16) begin
+      return 1;
+    end else if (container < CONT_BASE_32) begin
+      return 2;
+    end
+    return 4;
+  endfunction
+
+  // PHV byte that holds the most significant byte of a container
+  function automatic int unsigned container_first_byte(int unsigned container);
+    if (container < CONT_BASE_16) begin
+      return container;
+    end else if (container < CONT_BASE_32) begin
+      return BYTE_BASE_16 + 2 * (container - CONT_BASE_16);
+    end
+    return BYTE_BASE_32 + 4 * (container - CONT_BASE_32);
+  endfunction
+
+  function automatic int unsigned byte_container(int unsigned byte_index);
+    if (byte_index < BYTE_BASE_16) begin
+      return byte_index;
+    end else if (byte_index < BYTE_BASE_32) begin
+      return CONT_BASE_16 + ((byte_index - BYTE_BASE_16) >> 1);
+    end
+    return CONT_BASE_32 + ((byte_index - BYTE_BASE_32) >> 2);
+  endfunction
+
+  // Position of a byte in its container, 0 for the least significant
+  function automatic int unsigned byte_significance(int unsigned byte_index);
+    int unsigned container;
+    container = byte_container(byte_index);
+    return container_bytes(container) - 1 - (byte_index - container_first_byte(container));
+  endfunction
+
   // Key
   localparam int unsigned NUM_KEY_WORDS = 4;
   localparam int unsigned KEY_W = 32 * NUM_KEY_WORDS;
