@@ -26,6 +26,7 @@ module gdp_ma_key
 );
 
   localparam int unsigned KEY_WORD_W = KEY_W / NUM_KEY_WORDS;
+  localparam int unsigned KEY_WORD_BYTES = KEY_WORD_W / 8;
   localparam int unsigned NUM_SELECTS = 2 ** CONT_W;
   localparam int unsigned HASH_W = ARRAY_IDX_W;
 
@@ -89,22 +90,20 @@ module gdp_ma_key
   logic [   NUM_ARRAYS-1:0][ARRAY_IDX_W-1:0] reg_hash_r;
 
   // Lay out the containers, first byte on top
-  always_comb begin
-    container = '0;
-    for (int unsigned number = 0; number < CONT_BASE_16; number++) begin
-      container[number] = KEY_WORD_W'(i_phv[8*number+:8]);
-    end
-    for (int unsigned number = CONT_BASE_16; number < CONT_BASE_32; number++) begin
-      for (int unsigned byte_index = 0; byte_index < 2; byte_index++) begin
-        container[number][8*(1-byte_index)+:8] =
-            i_phv[8*(BYTE_BASE_16+2*(number-CONT_BASE_16)+byte_index)+:8];
+  for (genvar number = 0; number < NUM_SELECTS; number++) begin : g_container
+    if (number < NUM_CONTAINERS) begin : g_phv
+      localparam int unsigned BYTES = container_bytes(number);
+      localparam int unsigned FIRST = container_first_byte(number);
+
+      for (genvar position = 0; position < KEY_WORD_BYTES; position++) begin : g_byte
+        if (position < BYTES) begin : g_used
+          assign container[number][8*position+:8] = i_phv[8*(FIRST+BYTES-1-position)+:8];
+        end else begin : g_zero
+          assign container[number][8*position+:8] = '0;
+        end
       end
-    end
-    for (int unsigned number = CONT_BASE_32; number < NUM_CONTAINERS; number++) begin
-      for (int unsigned byte_index = 0; byte_index < 4; byte_index++) begin
-        container[number][8*(3-byte_index)+:8] =
-            i_phv[8*(BYTE_BASE_32+4*(number-CONT_BASE_32)+byte_index)+:8];
-      end
+    end else begin : g_none
+      assign container[number] = '0;
     end
   end
 
