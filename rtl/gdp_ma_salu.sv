@@ -117,16 +117,17 @@ module gdp_ma_salu
 
   // Slice the containers out of the PHV, first byte most significant
   for (genvar member = 0; member < GROUP_SIZE; member++) begin : g_cont
-    localparam int unsigned BYTE_16 = BYTE_BASE_16 + 2 * member;
-    localparam int unsigned BYTE_32 = BYTE_BASE_32 + 4 * member;
+    localparam int unsigned FIRST_8 = container_first_byte(member);
+    localparam int unsigned FIRST_16 = container_first_byte(CONT_BASE_16 + member);
+    localparam int unsigned FIRST_32 = container_first_byte(CONT_BASE_32 + member);
 
-    assign cont_8[member] = i_sel_phv[8*member+:8];
-    assign cont_16[member] = {i_sel_phv[8*BYTE_16+:8], i_sel_phv[8*(BYTE_16+1)+:8]};
+    assign cont_8[member] = i_sel_phv[8*FIRST_8+:8];
+    assign cont_16[member] = {i_sel_phv[8*FIRST_16+:8], i_sel_phv[8*(FIRST_16+1)+:8]};
     assign cont_32[member] = {
-      i_sel_phv[8*BYTE_32+:8],
-      i_sel_phv[8*(BYTE_32+1)+:8],
-      i_sel_phv[8*(BYTE_32+2)+:8],
-      i_sel_phv[8*(BYTE_32+3)+:8]
+      i_sel_phv[8*FIRST_32+:8],
+      i_sel_phv[8*(FIRST_32+1)+:8],
+      i_sel_phv[8*(FIRST_32+2)+:8],
+      i_sel_phv[8*(FIRST_32+3)+:8]
     };
   end
 
