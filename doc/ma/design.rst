@@ -114,6 +114,41 @@ nowhere else.
      - 8
      - action, pushed when ``advance`` is high
 
+Container map
+-------------
+
+The container numbering of the interface specification is coded once, in four
+constant functions of ``gdp_ma_pkg``. The key, the action unit and the salu
+call them only in localparams, so the map folds to wiring at elaboration and
+adds no logic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Function
+     - Result
+   * - ``container_bytes(n)``
+     - Width of container n in bytes (1, 2 or 4)
+   * - ``container_first_byte(n)``
+     - PHV byte that holds the most significant byte of container n
+   * - ``byte_container(b)``
+     - Container that holds PHV byte b
+   * - ``byte_significance(b)``
+     - Position of PHV byte b in its container, 0 for the least significant
+
+The key and the action unit lay out all 128 container codes as 32-bit values,
+zero-extended at the top, with codes 96 to 127 reading zero, and select from
+them by code. The action unit also builds its destination byte masks and its
+result merge per PHV byte from ``byte_container`` and ``byte_significance``.
+The salu slices three groups of 32 containers (8, 16 and 32 bits) and selects
+by the low five bits of the code and a range compare.
+
+The functions must be called with constants only. A call with a signal
+argument would synthesize the comparisons and arithmetic as logic. The
+testbenches and the reference model keep their own copy of the numbering, so
+that a fault in the map is not carried into the expected values.
+
 Flow control
 ------------
 
