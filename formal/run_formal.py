@@ -110,66 +110,89 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", default="", help="run proofs whose name contains this")
-    parser.add_argument("--block", choices=sorted(BLOCKS), default="deparser",
-                        help="run the proof list of this block")
+    parser.add_argument("--block", choices=sorted(BLOCKS), nargs="+", default=["deparser"],
+                        help="run the proof lists of these blocks, all on one pool")
     parser.add_argument("--proofs", default="",
                         help="proof list to run instead, with its sby files beside it")
     options = parser.parse_args()
-    build = os.path.join(os.path.abspath(options.build), "formal")
+    root_build = os.path.join(os.path.abspath(options.build), "formal")
+
+    # Collect the proof lists
+    lists = []
     if options.proofs:
         listing = os.path.abspath(options.proofs)
-        build = os.path.join(build, os.path.splitext(os.path.basename(listing))[0])
+        lists.append((os.path.splitext(os.path.basename(listing))[0], listing,
+                      os.path.join(root_build, os.path.splitext(os.path.basename(listing))[0])))
     else:
-        listing = os.path.join(FORMAL, BLOCKS[options.block])
-        if options.block != "deparser":
-            build = os.path.join(build, options.block)
-    folder = os.path.dirname(listing)
-    issues = ISSUES.get(os.path.relpath(folder, FORMAL), "doc/known_issues.rst")
-    os.makedirs(build, exist_ok=True)
-
-    if not os.path.isfile(listing):
-        print("formal: no proof list %s" % listing)
-        print("0 passed, 1 failed")
-        return 1
-    proofs = read_list(listing)
-    if options.only:
-        proofs = [proof for proof in proofs if options.only in proof[0]]
-    if not proofs:
+        for block in options.block:
+            lists.append((block, os.path.join(FORMAL, BLOCKS[block]),
+                          root_build if block == "deparser" else os.path.join(root_build, block)))
+    jobs = []
+    for block, listing, build in lists:
+        if not os.path.isfile(listing):
+            print("formal: no proof list %s" % listing)
+            print("0 passed, 1 failed")
+            return 1
+        folder = os.path.dirname(listing)
+        os.makedirs(build, exist_ok=True)
+        proofs = read_list(listing)
+        if not proofs:
+            print("formal: %s lists no proof" % listing)
+            print("0 passed, 1 failed")
+            return 1
+        if options.only:
+            proofs = [proof for proof in proofs if options.only in proof[0]]
+        for proof in proofs:
+            limit = describe(proof[1], proof[2], folder)[3]
+            jobs.append((block, proof, build, folder, limit))
+    if not jobs:
         print("formal: no proof found")
         print("0 passed, 1 failed")
         return 1
 
-    # Run the proofs and report each as it ends
-    print("formal: %d proofs on %d jobs" % (len(proofs), options.jobs), flush=True)
-    print("%-6s %-20s %-18s %-24s %5s %8s" % ("result", "proof", "engine", "kind", "depth",
-                                             "time"), flush=True)
-    passed = failed = expected = unexpected = 0
-    xfails = {proof[0] for proof in proofs if proof[3]}
+    # Start the proofs with the longest time limits first, so that none starts last
+    jobs.sort(key=lambda job: -job[4])
+    print("formal: %d proofs of %s on %d jobs" % (len(jobs), ", ".join(name for name, _, _ in lists),
+                                                  options.jobs), flush=True)
+    print("%-6s %-8s %-20s %-18s %-24s %5s %8s" % ("result", "block", "proof", "engine", "kind",
+                                                    "depth", "time"), flush=True)
+    counts = {block: [0, 0, 0, 0] for block, _, _ in lists}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_proof, proof, build, folder) for proof in proofs]
+        futures = {pool.submit(run_proof, proof, build, folder): (block, proof)
+                   for block, proof, build, folder, _ in jobs}
         for future in concurrent.futures.as_completed(futures):
+            block, proof = futures[future]
             name, engine, kind, depth, result, seconds, log = future.result()
             word = result
-            if name in xfails:
+            count = counts[block]
+            if proof[3]:
                 if result == "FAIL":
                     word = "XFAIL"
-                    expected += 1
+                    count[2] += 1
                 elif result == "PASS":
                     word = "XPASS"
-                    unexpected += 1
+                    count[3] += 1
                 else:
-                    failed += 1
+                    count[1] += 1
             elif result == "PASS":
-                passed += 1
+                count[0] += 1
             else:
-                failed += 1
-            print("%-6s %-20s %-18s %-24s %5s %6.1f s" % (word, name, engine, kind, depth,
-                                                         seconds), flush=True)
+                count[1] += 1
+            print("%-6s %-8s %-20s %-18s %-24s %5s %6.1f s" % (word, block, name, engine, kind,
+                                                              depth, seconds), flush=True)
             if word not in ("PASS", "XFAIL"):
                 print("       log: %s" % os.path.relpath(log, ROOT), flush=True)
 
-    print("formal: %d known failures (%s), %d unexpected passes" % (expected, issues, unexpected))
-    failed += unexpected
+    # Report each list against its own known issues
+    passed = failed = 0
+    for block, listing, _ in lists:
+        issues = ISSUES.get(os.path.relpath(os.path.dirname(listing), FORMAL),
+                            "doc/known_issues.rst")
+        count = counts[block]
+        print("formal: %s, %d passed, %d failed, %d known failures (%s), %d unexpected passes"
+              % (block, count[0], count[1], count[2], issues, count[3]))
+        passed += count[0]
+        failed += count[1] + count[3]
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 
