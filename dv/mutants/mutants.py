@@ -2,30 +2,35 @@
 """Gerlach-DPRS planted-fault runner."""
 
 import argparse
-import concurrent.futures
 import csv
 import os
 import re
 import shutil
 import subprocess
 import sys
+import queue
 import tempfile
+import threading
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-# Each block's table, its testbench folder, its build targets and its slowest tests to start
+# Each block's table, its testbench folder and its build targets
 BLOCKS = {
     "deparser": {"table": "mutants.tsv", "dv": "dv", "top": "top", "unit_target": "unit-bin-",
-                 "top_target": "top-bin", "scapy": "dv/scripts/gdp_scapy.py",
-                 "slow": ["top/", "unit/decoder", "unit/apb", "unit/framer"], "quick": True},
+                 "top_target": "top-bin", "scapy": "dv/scripts/gdp_scapy.py", "quick": True},
     "parser": {"table": "parser_mutants.tsv", "dv": "dv/parser", "top": "parser",
                "unit_target": "parser-unit-bin-", "top_target": "parser-top-bin",
-               "scapy": "dv/parser/scripts/prs_scapy.py",
-               "slow": ["top/", "unit/stage", "unit/apb", "unit/ingress"], "quick": False},
+               "scapy": "dv/parser/scripts/prs_scapy.py", "quick": False},
     "ma": {"table": "ma_mutants.tsv", "dv": "dv/ma", "top": "ma", "unit_target": "ma-unit-bin-",
-           "top_target": "ma-top-bin", "scapy": "dv/parser/scripts/prs_scapy.py",
-           "slow": ["top/", "unit/salu", "unit/match"], "quick": True},
+           "top_target": "ma-top-bin", "scapy": "dv/parser/scripts/prs_scapy.py", "quick": True},
 }
 BLOCK = BLOCKS["deparser"]
+
+# Rows to start first, by the build and run time of their testbench, the longest first
+SLOW = [("parser", "top/"), ("parser", "unit/stage"), ("parser", "unit/apb"), ("ma", "top/"),
+        ("deparser", "top/"), ("parser", "unit/ingress"), ("deparser", "unit/decoder"),
+        ("deparser", "unit/apb"), ("ma", "unit/salu"), ("deparser", "unit/framer"),
+        ("ma", "unit/match")]
 TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$", re.M)
@@ -97,10 +102,11 @@ def shuffled(items, seed):
     return [line for line in done.stdout.split("\n") if line]
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def read_table(table=None):
+    table = table or TABLE
+    if not os.path.exists(table):
         return []
-    with open(TABLE) as handle:
+    with open(table) as handle:
         lines = [line for line in handle if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
 
@@ -162,75 +168,168 @@ def apply(row, tree):
     return True
 
 
-def run_one(row, build, timeout):
-    tree = os.path.join(build, row["id"])
+def run_one(row, block, build, timeout, built_event):
+    """Plant one row in its own copy, build its testbench and run its test."""
+    settings = BLOCKS[block]
+    tree = os.path.join(build, "mutants-" + block, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
     for folder in ("rtl", "dv", "syn"):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(tree, folder))
     shutil.copy(os.path.join(ROOT, "Makefile"), tree)
     if not apply(row, tree):
-        return row, "line gone"
+        built_event()
+        return row, "line gone", 0.0, 0.0
     kind, name = row["test"].split("/", 1)
     name = name.split()[0]
-    target = BLOCK["unit_target"] + name if kind == "unit" else BLOCK["top_target"]
-    build_dir = "build" if BLOCK is BLOCKS["deparser"] else "build/" + BLOCK["top"]
+    target = settings["unit_target"] + name if kind == "unit" else settings["top_target"]
+    build_dir = "build" if block == "deparser" else "build/" + settings["top"]
+
     # Build without C++ optimization where each test is short, because one run follows each
     # build. The parser's unit tests run for minutes, and unoptimized they pass the time limit.
-    done = subprocess.run(["make", "-C", tree, "--no-print-directory", target, "BUILD=build",
-                           "BUILD_JOBS=1", "QUICK=%d" % BLOCK["quick"]], capture_output=True,
-                          text=True)
+    # Keep one C++ file per Verilator output file, so that the compiler cache in the outer
+    # build folder serves every file that the planted line leaves unchanged.
+    command = ["make", "-C", tree, "--no-print-directory", target, "BUILD=build",
+               "BUILD_JOBS=1", "QUICK=%d" % settings["quick"], "OUTPUT_GROUPS=0"]
+    start = time.time()
+    done = subprocess.run(command, capture_output=True, text=True, env=cache_env(build))
+    built = time.time() - start
+    built_event()
+    with open(os.path.join(tree, "build.log"), "w") as handle:
+        handle.write("$ " + " ".join(command) + "\n" + done.stdout + done.stderr)
     if done.returncode != 0:
-        return row, "no build"
+        return row, "no build", built, 0.0
 
     # Stop the run at its first failing check
     runner = [sys.executable, "dv/scripts/run_tests.py", "--build", build_dir, "--dv",
-              BLOCK["dv"], "--top", BLOCK["top"], "--scapy", BLOCK["scapy"], "--jobs", "1",
-              "--only", row["test"], "--timeout", str(timeout), "--plusargs", "+STOP_AT_FAIL"]
-    if BLOCK is not BLOCKS["deparser"]:
+              settings["dv"], "--top", settings["top"], "--scapy", settings["scapy"], "--jobs",
+              "1", "--only", row["test"], "--timeout", str(timeout), "--plusargs",
+              "+STOP_AT_FAIL"]
+    if block != "deparser":
         runner.append("--no-check")
+    start = time.time()
     done = subprocess.run(runner, cwd=tree, capture_output=True, text=True)
+    ran = time.time() - start
     if done.returncode != 0 and "time-out" in done.stdout:
-        return row, "time-out"
+        return row, "time-out", built, ran
     if done.returncode != 0 and "crashed" in done.stdout:
-        return row, "crash"
-    return row, "killed" if done.returncode != 0 else "survived"
+        return row, "crash", built, ran
+    return row, "killed" if done.returncode != 0 else "survived", built, ran
 
 
-def first_to_start(row):
-    """Rank the rows so that the slowest builds and runs start first."""
-    slow = BLOCK["slow"]
-    return next((rank for rank, prefix in enumerate(slow) if row["test"].startswith(prefix)),
-                len(slow))
+def cache_env(build):
+    """Point the testbench builds at one compiler cache in the outer build folder."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
+        env.setdefault("CCACHE_BASEDIR", ROOT)
+    return env
+
+
+def cost(row, block):
+    """Rank a row by the usual build and run time of its testbench."""
+    return next((len(SLOW) - rank for rank, (name, prefix) in enumerate(SLOW)
+                 if name == block and row["test"].startswith(prefix)), 0)
+
+
+def schedule(rows, build, jobs, timeout):
+    """Run the rows on a pool, longest first, and yield each result as it ends.
+
+    The first row of each testbench builds alone, and the others of that testbench wait
+    for it, because they then find all but the planted file's C++ in the compiler cache.
+    """
+    groups = {}
+    for block, row in rows:
+        kind, name = row["test"].split()[0].split("/", 1)
+        groups.setdefault((block, "top" if kind == "top" else name), []).append((block, row))
+    order = {id(row): number for number, (_, row) in enumerate(rows)}
+
+    def rank(item):
+        return -cost(item[1], item[0]), order[id(item[1])]
+
+    ready = []
+    waiting = {}
+    for key, members in groups.items():
+        members.sort(key=rank)
+        ready.append((key, members[0]))
+        waiting[key] = members[1:]
+    ready.sort(key=lambda entry: rank(entry[1]))
+    lock = threading.Condition()
+    results = queue.Queue()
+    left = [len(rows)]
+
+    def release(key):
+        with lock:
+            ready.extend((key, item) for item in waiting.pop(key, []))
+            ready.sort(key=lambda entry: rank(entry[1]))
+            lock.notify_all()
+
+    def worker():
+        while True:
+            with lock:
+                while not ready and left[0] > 0:
+                    lock.wait()
+                if not ready:
+                    return
+                key, (block, row) = ready.pop(0)
+                left[0] -= 1
+                if left[0] == 0:
+                    lock.notify_all()
+            try:
+                results.put((block,) + run_one(row, block, build, timeout,
+                                               lambda key=key: release(key)))
+            except Exception as error:
+                results.put((block, row, "crash (%s)" % error, 0.0, 0.0))
+            release(key)
+
+    for _ in range(jobs):
+        threading.Thread(target=worker, daemon=True).start()
+    for _ in range(len(rows)):
+        yield results.get()
 
 
 def run(options):
-    rows = read_table()
-    if options.only:
-        rows = [row for row in rows if row["id"] in options.only]
-    if not rows:
-        print("mutants: table is empty")
-        print("0 passed, 1 failed")
-        return 1
     build = os.path.abspath(options.build)
     os.makedirs(build, exist_ok=True)
+    rows = []
+    for block in options.block:
+        table = os.path.join(ROOT, "dv", "mutants", BLOCKS[block]["table"])
+        block_rows = read_table(table)
+        if not block_rows:
+            print("mutants: %s table is empty" % block)
+            print("0 passed, 1 failed")
+            return 1
+        if options.only:
+            block_rows = [row for row in block_rows if row["id"] in options.only]
+        rows += [(block, row) for row in block_rows]
+    if not rows:
+        print("mutants: no row matches %s" % " ".join(options.only))
+        print("0 passed, 1 failed")
+        return 1
+    blocks = [block for block in options.block if any(name == block for name, _ in rows)]
+    print("mutants: %d rows of %s on %d jobs" % (len(rows), ", ".join(blocks),
+                                                 options.jobs), flush=True)
     results = {}
-    order = sorted(rows, key=first_to_start)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_one, row, build, options.timeout) for row in order]
-        for future in concurrent.futures.as_completed(futures):
-            row, status = future.result()
-            results[row["id"]] = status
-            print("%-4s %-9s %-28s %-16s %s" % (row["id"], status, row["file"], row["operator"],
-                                                row["test"]), flush=True)
-    survivors = [row for row in rows if results[row["id"]] == "survived"]
-    waived = [row for row in survivors if row["waiver"]]
-    broken = [row for row in rows
-              if results[row["id"]] in ("no build", "line gone", "time-out", "crash")]
-    killed = sum(1 for status in results.values() if status == "killed")
-    print("mutants: %d killed, %d survived (%d waived), %d not run" %
-          (killed, len(survivors), len(waived), len(broken)))
-    failed = len(survivors) - len(waived) + len(broken) + max(0, len(waived) - 2)
-    print("%d passed, %d failed" % (killed + len(waived), failed))
+    for block, row, status, built, ran in schedule(rows, build, options.jobs, options.timeout):
+        results[(block, row["id"])] = status
+        print("%-8s %-4s %-9s %-28s %-16s %-18s build %4.0f s, run %4.0f s"
+              % (block, row["id"], status, row["file"], row["operator"], row["test"], built,
+                 ran), flush=True)
+
+    # Judge each table on its own
+    passed = failed = 0
+    for block in blocks:
+        block_rows = [row for name, row in rows if name == block]
+        status = {row["id"]: results[(block, row["id"])] for row in block_rows}
+        survivors = [row for row in block_rows if status[row["id"]] == "survived"]
+        waived = [row for row in survivors if row["waiver"]]
+        broken = [row for row in block_rows if status[row["id"]] not in ("killed", "survived")]
+        killed = sum(1 for word in status.values() if word == "killed")
+        print("mutants: %s, %d killed, %d survived (%d waived), %d not run" %
+              (block, killed, len(survivors), len(waived), len(broken)))
+        passed += killed + len(waived)
+        failed += len(survivors) - len(waived) + len(broken) + max(0, len(waived) - 2)
+    print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 
 
@@ -245,17 +344,20 @@ def main():
     draw_parser.add_argument("--kind", choices=["both", "control", "data"], default="both")
     draw_parser.add_argument("files", nargs="+")
     run_parser = commands.add_parser("run")
-    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--build", default="build")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--only", nargs="*", default=[], help="run only these rows")
-    for command in (draw_parser, run_parser):
-        command.add_argument("--block", choices=sorted(BLOCKS), default="deparser")
+    draw_parser.add_argument("--block", choices=sorted(BLOCKS), default="deparser")
+    run_parser.add_argument("--block", choices=sorted(BLOCKS), nargs="+", default=["deparser"],
+                            help="tables to run, all on one pool")
     options = parser.parse_args()
+    if options.command == "run":
+        return run(options)
     global BLOCK, TABLE
     BLOCK = BLOCKS[options.block]
     TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
-    return draw(options) if options.command == "draw" else run(options)
+    return draw(options)
 
 
 if __name__ == "__main__":
