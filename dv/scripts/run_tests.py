@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shlex
 import subprocess
 import sys
 import time
@@ -13,9 +14,6 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$", re.M)
 SIM_ARGS = ["+verilator+rand+reset+2"]
 EXTRA_ARGS = []
-
-# Block settings, set from the command line
-SETTINGS = {"top": "top", "scapy": "dv/scripts/gdp_scapy.py", "check": True}
 
 
 def read_list(path):
@@ -59,8 +57,10 @@ def verdict(status, output, summary=SUMMARY):
     return failed == 0 and passed > 0, found[-1]
 
 
-def run_case(job, build, timeout, coverage=None, number=0):
+def run_case(job, suite, timeout, number=0):
     kind, name, args, seed = job
+    build = suite["build"]
+    coverage = suite["coverage"]
     label = "%s/%s%s" % (kind, name, (" seed " + seed) if seed else "")
     # Name the log and the case folder by the run's number too, because two lines of a list
     # can share a name, a suite and a seed and run at the same time
@@ -75,17 +75,17 @@ def run_case(job, build, timeout, coverage=None, number=0):
     cases = [arg for arg in args if arg.startswith("+CASES=@")]
     sim_args = list(args)
     if cases:
-        suite = cases[0][len("+CASES=@"):]
-        case_dir = os.path.join(build, "cases", "%s_%s" % (stem, suite))
+        cases_suite = cases[0][len("+CASES=@"):]
+        case_dir = os.path.join(build, "cases", "%s_%s" % (stem, cases_suite))
         os.makedirs(case_dir, exist_ok=True)
-        steps.append([sys.executable, SETTINGS["scapy"], "gen", "--suite", suite,
+        steps.append([sys.executable, suite["scapy"], "gen", "--suite", cases_suite,
                       "--out", case_dir])
         sim_args = [("+CASES=" + case_dir) if arg == cases[0] else arg for arg in args]
 
     if kind == "unit":
         binary = os.path.join(build, "unit", name, "Vtb_" + name)
     else:
-        binary = os.path.join(build, "top", "Vtb_" + SETTINGS["top"])
+        binary = os.path.join(build, "top", "Vtb_" + suite["top"])
         sim_args = ["+TEST=" + name] + sim_args
     seed_args = ["+verilator+seed+" + seed, "+SEED=" + seed] if seed else []
     # Give each run its own coverage file so that parallel runs never share one
@@ -96,8 +96,8 @@ def run_case(job, build, timeout, coverage=None, number=0):
             os.remove(data)
         cover_args = ["+verilator+coverage+file+" + data]
     steps.append([binary] + SIM_ARGS + EXTRA_ARGS + seed_args + sim_args + cover_args)
-    if cases and SETTINGS["check"]:
-        steps.append([sys.executable, SETTINGS["scapy"], "check", "--dir", case_dir])
+    if cases and suite["check"]:
+        steps.append([sys.executable, suite["scapy"], "check", "--dir", case_dir])
 
     ok = True
     summary = None
@@ -116,8 +116,9 @@ def run_case(job, build, timeout, coverage=None, number=0):
     return label, ok, summary, time.time() - start, log
 
 
-def main():
-    parser = argparse.ArgumentParser()
+def suite_parser(parser):
+    """Add the options that describe one block's testbenches."""
+    parser.add_argument("--name", default="", help="block name shown beside each run")
     parser.add_argument("--build", default="build")
     parser.add_argument("--dv", default="dv", help="testbench folder of the block")
     parser.add_argument("--top", default="top", help="name of the top-level testbench binary")
@@ -125,23 +126,22 @@ def main():
                         help="case generator for +CASES=@suite runs")
     parser.add_argument("--no-check", action="store_true",
                         help="the testbench checks the cases itself, with no check step after it")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=1200)
-    parser.add_argument("--only", default="", help="run tests whose label contains this")
     parser.add_argument("--coverage", default="",
                         help="folder for one coverage data file per run")
-    parser.add_argument("--plusargs", nargs="*", default=[],
-                        help="extra plusargs for every simulation, such as +STOP_AT_FAIL")
-    options = parser.parse_args()
+    parser.add_argument("--first", nargs="*", default=[],
+                        help="start the runs whose label contains one of these first")
+    return parser
+
+
+def read_suite(options):
+    """Return the settings and the runs of one block."""
     build = os.path.abspath(options.build)
-    SETTINGS["top"] = options.top
-    SETTINGS["scapy"] = options.scapy
-    SETTINGS["check"] = not options.no_check
-    EXTRA_ARGS.extend(options.plusargs)
+    suite = {"name": options.name, "build": build, "top": options.top, "scapy": options.scapy,
+             "check": not options.no_check, "first": options.first,
+             "coverage": os.path.abspath(options.coverage) if options.coverage else None}
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
-    coverage = os.path.abspath(options.coverage) if options.coverage else None
-    if coverage:
-        os.makedirs(coverage, exist_ok=True)
+    if suite["coverage"]:
+        os.makedirs(suite["coverage"], exist_ok=True)
 
     # Collect the unit and top-level runs
     jobs = []
@@ -164,28 +164,57 @@ def main():
         jobs.append(("top", name, tuple(rest), seed))
         if xfail:
             xfails.add(jobs[-1])
-    numbers = list(range(len(jobs)))
-    if options.only:
-        numbers = [n for n in numbers if options.only in "%s/%s" % (jobs[n][0], jobs[n][1])]
-        jobs = [jobs[n] for n in numbers]
-    if not jobs:
+    return suite, jobs, xfails
+
+
+def main():
+    parser = suite_parser(argparse.ArgumentParser())
+    parser.add_argument("--suite", action="append", default=[],
+                        help="options of one block, quoted, in place of the ones above; "
+                             "give it once per block to run several blocks on one pool")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--only", default="", help="run tests whose label contains this")
+    parser.add_argument("--plusargs", nargs="*", default=[],
+                        help="extra plusargs for every simulation, such as +STOP_AT_FAIL")
+    options = parser.parse_args()
+    EXTRA_ARGS.extend(options.plusargs)
+    suites = [options]
+    if options.suite:
+        words = suite_parser(argparse.ArgumentParser(prog="--suite"))
+        suites = [words.parse_args(shlex.split(text)) for text in options.suite]
+
+    # Number the runs of each block in list order, then start the named slow runs first
+    runs = []
+    for suite_options in suites:
+        suite, jobs, xfails = read_suite(suite_options)
+        for number, job in enumerate(jobs):
+            label = "%s/%s" % (job[0], job[1])
+            if options.only and options.only not in label:
+                continue
+            first = any(pattern in label for pattern in suite["first"])
+            runs.append((not first, len(runs), suite, number, job, job in xfails))
+    runs.sort(key=lambda run: run[:2])
+    if not runs:
         print("runner: no test found")
         print("0 passed, 1 failed")
         return 1
 
-    print("runner: %d runs on %d jobs" % (len(jobs), options.jobs), flush=True)
+    print("runner: %d runs on %d jobs" % (len(runs), options.jobs), flush=True)
     passed = failed = expected = unexpected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = {pool.submit(run_case, job, build, options.timeout, coverage, number): job
-                   for number, job in zip(numbers, jobs)}
+        futures = {pool.submit(run_case, job, suite, options.timeout, number): (suite, xfail)
+                   for _, _, suite, number, job, xfail in runs}
         for future in concurrent.futures.as_completed(futures):
-            job = futures[future]
+            suite, xfail = futures[future]
             label, ok, summary, seconds, log = future.result()
+            if suite["name"]:
+                label = suite["name"] + " " + label
             if isinstance(summary, str):
                 figure = summary
             else:
                 figure = ("%s passed, %s failed" % summary) if summary else "no summary line"
-            if job in xfails:
+            if xfail:
                 word = "XPASS" if ok else "XFAIL"
                 if ok:
                     unexpected += 1
