@@ -80,6 +80,16 @@ BIN_JOBS ?= 4
 # QUICK=1 compiles the testbench C++ without optimization, for builds that run one short test
 QUICK ?= 0
 TB_FLAGS += $(if $(filter 1,$(QUICK)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
+
+# OUTPUT_GROUPS=0 keeps one C++ file per Verilator output file, for the planted faults
+OUTPUT_GROUPS ?=
+TB_FLAGS += $(if $(OUTPUT_GROUPS),--output-groups $(OUTPUT_GROUPS))
+
+# Cache the testbench C++ objects in the build folder, where ccache is installed
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 COV_BUILD := $(BUILD)/cov
 
 .PHONY: all lint elab test unit-bins top-bin parser-bins joined-top-bin coverage synth formal pnr pnr-sta gls \
@@ -188,6 +198,21 @@ parser_RUN := --dv dv/parser --top parser --scapy dv/parser/scripts/prs_scapy.py
 ma_BINS := ma-bins
 ma_OUT := /ma
 ma_RUN := --dv dv/ma --top ma --scapy dv/parser/scripts/prs_scapy.py --no-check
+joined_BINS := joined-top-bin
+joined_OUT := /joined
+joined_RUN := --dv dv/joined --top joined --scapy dv/joined/scripts/joined_scapy.py
+
+# Single testbench targets of each block, and the builds and runs that take longest
+deparser_BIN_LIST := $(addprefix unit-bin-,$(UNITS)) top-bin
+parser_BIN_LIST := $(addprefix parser-unit-bin-,$(PARSER_UNITS)) parser-top-bin
+ma_BIN_LIST := $(addprefix ma-unit-bin-,$(MA_UNITS)) ma-top-bin
+joined_BIN_LIST := joined-top-bin
+SLOW_BINS := ma-top-bin parser-unit-bin-apb parser-top-bin unit-bin-apb unit-bin-decoder \
+	joined-top-bin top-bin
+deparser_FIRST :=
+parser_FIRST :=
+ma_FIRST :=
+joined_FIRST :=
 
 # Coverage figures and cover points of each block that has them
 deparser_COV := --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst
@@ -200,23 +225,34 @@ ma_COV := --exclusions dv/ma/coverage/exclusions.txt --plan doc/ma/testplan.rst 
 COVERAGE ?= 0
 COV_ON = $(and $(filter 1,$(COVERAGE)),$($*_COV))
 RUN_BUILD = $(if $(COV_ON),$(COV_BUILD),$(BUILD))
+COV_RUN_FLAGS := --coverage-line --coverage-user
+cov_on = $(and $(filter 1,$(COVERAGE)),$($(1)_COV))
+run_build = $(if $(call cov_on,$(1)),$(COV_BUILD),$(BUILD))
+suite = --name $(1) --build $(call run_build,$(1))$($(1)_OUT) $($(1)_RUN) \
+	$(if $(call cov_on,$(1)),--coverage $(call run_build,$(1))$($(1)_OUT)/data) \
+	$(if $($(1)_FIRST),--first $($(1)_FIRST))
 
-# Run every test of each block, and the joined tests with both
-test: $(addprefix test-,$(TEST_BLOCKS))
+# Run every test of each block, and the joined tests with both. Every testbench is built
+# on one make, the longest first, and then every test runs on one pool.
+TEST_BINS := $(foreach block,$(TEST_BLOCKS),$($(block)_BIN_LIST))
+TEST_BIN_ORDER := $(filter $(TEST_BINS),$(SLOW_BINS)) $(filter-out $(SLOW_BINS),$(TEST_BINS))
 
-$(addprefix test-,deparser parser ma): test-%:
+test:
+	@mkdir -p $(foreach block,$(TEST_BLOCKS),$(call run_build,$(block))$($(block)_OUT))
+	@$(MAKE) --no-print-directory -j $(BIN_JOBS) $(TEST_BIN_ORDER) \
+	  BUILD=$(if $(filter 1,$(COVERAGE)),$(COV_BUILD),$(BUILD)) JOINED_BUILD=$(JOINED_BUILD) \
+	  $(if $(filter 1,$(COVERAGE)),COV_FLAGS="$(COV_RUN_FLAGS)")
+	rm -rf $(foreach block,$(TEST_BLOCKS),$(if $(call cov_on,$(block)),\
+	  $(call run_build,$(block))$($(block)_OUT)/data))
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) \
+	  $(foreach block,$(TEST_BLOCKS),--suite "$(strip $(call suite,$(block)))")
+
+$(addprefix test-,deparser parser ma joined): test-%:
 	@mkdir -p $(RUN_BUILD)$($*_OUT)
 	@$(MAKE) --no-print-directory -j $(BIN_JOBS) $($*_BINS) BUILD=$(RUN_BUILD) \
-	  $(if $(COV_ON),COV_FLAGS="--coverage-line --coverage-user")
+	  JOINED_BUILD=$(JOINED_BUILD) $(if $(COV_ON),COV_FLAGS="$(COV_RUN_FLAGS)")
 	$(if $(COV_ON),rm -rf $(RUN_BUILD)$($*_OUT)/data)
-	$(PYTHON) dv/scripts/run_tests.py --build $(RUN_BUILD)$($*_OUT) $($*_RUN) --jobs $(JOBS) \
-	  $(if $(COV_ON),--coverage $(RUN_BUILD)$($*_OUT)/data)
-
-test-joined:
-	@mkdir -p $(JOINED_BUILD)
-	@$(MAKE) --no-print-directory joined-top-bin
-	$(PYTHON) dv/scripts/run_tests.py --dv dv/joined --top joined --build $(JOINED_BUILD) \
-	  --scapy dv/joined/scripts/joined_scapy.py --jobs $(JOBS)
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --suite "$(strip $(call suite,$*))"
 
 # Run every test of each block on coverage builds, then merge and check the figures
 coverage: $(addprefix coverage-,$(CHECK_BLOCKS))
@@ -253,8 +289,10 @@ $(addprefix synth-,deparser parser ma): synth-%:
 	@grep -q "meets the target" $(BUILD)/synth-$*/area.log || \
 	  { echo "synth: $* cell area misses its target or was not reported"; exit 1; }
 
-# Run every SymbiYosys proof
-formal: $(addprefix formal-,$(CHECK_BLOCKS))
+# Run every SymbiYosys proof, the proofs of all blocks on one pool
+formal:
+	@mkdir -p $(BUILD)
+	TMPDIR=/tmp $(PYTHON) formal/run_formal.py --block $(CHECK_BLOCKS) --build $(BUILD) --jobs $(JOBS)
 
 $(addprefix formal-,deparser parser ma): formal-%:
 	@mkdir -p $(BUILD)
@@ -322,12 +360,16 @@ gls:
 	  --checks $(GLS_CHECKS) $(if $(GLS_EXTRA),--extra $(GLS_EXTRA)) \
 	  $(if $(GLS_CXX),--cxx $(GLS_CXX))
 
-# Run the planted faults
-mutants: $(addprefix mutants-,$(CHECK_BLOCKS))
+# Run the planted faults of every table on one pool
+MUTANT_JOBS ?= $(JOBS)
+
+mutants:
+	@mkdir -p $(BUILD)
+	$(PYTHON) dv/mutants/mutants.py run --block $(CHECK_BLOCKS) --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 $(addprefix mutants-,deparser parser ma): mutants-%:
-	@mkdir -p $(BUILD)/mutants-$*
-	$(PYTHON) dv/mutants/mutants.py run --block $* --build $(BUILD)/mutants-$* --jobs $(JOBS)
+	@mkdir -p $(BUILD)
+	$(PYTHON) dv/mutants/mutants.py run --block $* --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
