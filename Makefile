@@ -72,7 +72,7 @@ PARSER_UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/parser/unit/*/
 MA_UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/ma/unit/*/tb.f))))
 
 # Testbench builds run with assertions and random initial state
-TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+TB_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique --build-jobs $(BUILD_JOBS)
 COV_FLAGS ?=
 BIN_JOBS ?= 4
@@ -80,6 +80,11 @@ BIN_JOBS ?= 4
 # QUICK=1 compiles the testbench C++ without optimization, for builds that run one short test
 QUICK ?= 0
 TB_FLAGS += $(if $(filter 1,$(QUICK)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
+
+# Compile these testbenches without optimization in make test too, because their tests run
+# in seconds and their optimized C++ takes minutes (about 5 times the CPU) to compile
+QUICK_TEST_BINS := parser-unit-bin-apb ma-top-bin unit-bin-apb unit-bin-decoder
+$(QUICK_TEST_BINS): QUICK = 1
 
 # OUTPUT_GROUPS=0 keeps one C++ file per Verilator output file, for the planted faults
 OUTPUT_GROUPS ?=

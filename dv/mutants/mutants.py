@@ -27,10 +27,15 @@ BLOCKS = {
 BLOCK = BLOCKS["deparser"]
 
 # Rows to start first, by the build and run time of their testbench, the longest first
-SLOW = [("parser", "top/"), ("parser", "unit/stage"), ("parser", "unit/apb"), ("ma", "top/"),
-        ("deparser", "top/"), ("parser", "unit/ingress"), ("deparser", "unit/decoder"),
-        ("deparser", "unit/apb"), ("ma", "unit/salu"), ("deparser", "unit/framer"),
-        ("ma", "unit/match")]
+SLOW = [("parser", "unit/ingress"), ("parser", "unit/apb"), ("parser", "top/"),
+        ("parser", "unit/extract"), ("ma", "top/"), ("deparser", "top/"),
+        ("parser", "unit/stage"), ("deparser", "unit/apb"), ("deparser", "unit/decoder"),
+        ("deparser", "unit/updater"), ("ma", "unit/salu"), ("ma", "unit/match")]
+
+# Testbenches whose design Verilator inlines into the model root, so that a planted line
+# changes the root header and every C++ file with it. They keep the grouped build, which
+# compiles them in about half the time when the cache cannot serve them.
+GROUPED = [("deparser", "unit/apb"), ("ma", "top/")]
 TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$", re.M)
@@ -189,7 +194,9 @@ def run_one(row, block, build, timeout, built_event):
     # Keep one C++ file per Verilator output file, so that the compiler cache in the outer
     # build folder serves every file that the planted line leaves unchanged.
     command = ["make", "-C", tree, "--no-print-directory", target, "BUILD=build",
-               "BUILD_JOBS=1", "QUICK=%d" % settings["quick"], "OUTPUT_GROUPS=0"]
+               "BUILD_JOBS=1", "QUICK=%d" % settings["quick"]]
+    if not is_grouped(block, row):
+        command.append("OUTPUT_GROUPS=0")
     start = time.time()
     done = subprocess.run(command, capture_output=True, text=True, env=cache_env(build))
     built = time.time() - start
@@ -226,6 +233,10 @@ def cache_env(build):
     return env
 
 
+def is_grouped(block, row):
+    return any(name == block and row["test"].startswith(prefix) for name, prefix in GROUPED)
+
+
 def cost(row, block):
     """Rank a row by the usual build and run time of its testbench."""
     return next((len(SLOW) - rank for rank, (name, prefix) in enumerate(SLOW)
@@ -251,8 +262,11 @@ def schedule(rows, build, jobs, timeout):
     waiting = {}
     for key, members in groups.items():
         members.sort(key=rank)
-        ready.append((key, members[0]))
-        waiting[key] = members[1:]
+        if is_grouped(*members[0]):
+            ready.extend((key, item) for item in members)
+        else:
+            ready.append((key, members[0]))
+            waiting[key] = members[1:]
     ready.sort(key=lambda entry: rank(entry[1]))
     lock = threading.Condition()
     results = queue.Queue()
