@@ -214,10 +214,6 @@ ma_BIN_LIST := $(addprefix ma-unit-bin-,$(MA_UNITS)) ma-top-bin
 joined_BIN_LIST := joined-top-bin
 SLOW_BINS := ma-top-bin parser-unit-bin-apb parser-top-bin unit-bin-apb unit-bin-decoder \
 	joined-top-bin top-bin
-deparser_FIRST :=
-parser_FIRST :=
-ma_FIRST :=
-joined_FIRST :=
 
 # Coverage figures and cover points of each block that has them
 deparser_COV := --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst
@@ -234,8 +230,7 @@ COV_RUN_FLAGS := --coverage-line --coverage-user
 cov_on = $(and $(filter 1,$(COVERAGE)),$($(1)_COV))
 run_build = $(if $(call cov_on,$(1)),$(COV_BUILD),$(BUILD))
 suite = --name $(1) --build $(call run_build,$(1))$($(1)_OUT) $($(1)_RUN) \
-	$(if $(call cov_on,$(1)),--coverage $(call run_build,$(1))$($(1)_OUT)/data) \
-	$(if $($(1)_FIRST),--first $($(1)_FIRST))
+	$(if $(call cov_on,$(1)),--coverage $(call run_build,$(1))$($(1)_OUT)/data)
 
 # Run every test of each block, and the joined tests with both. Every testbench is built
 # on one make, the longest first, and then every test runs on one pool.

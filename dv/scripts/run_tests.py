@@ -128,8 +128,6 @@ def suite_parser(parser):
                         help="the testbench checks the cases itself, with no check step after it")
     parser.add_argument("--coverage", default="",
                         help="folder for one coverage data file per run")
-    parser.add_argument("--first", nargs="*", default=[],
-                        help="start the runs whose label contains one of these first")
     return parser
 
 
@@ -137,7 +135,7 @@ def read_suite(options):
     """Return the settings and the runs of one block."""
     build = os.path.abspath(options.build)
     suite = {"name": options.name, "build": build, "top": options.top, "scapy": options.scapy,
-             "check": not options.no_check, "first": options.first,
+             "check": not options.no_check,
              "coverage": os.path.abspath(options.coverage) if options.coverage else None}
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     if suite["coverage"]:
@@ -184,7 +182,7 @@ def main():
         words = suite_parser(argparse.ArgumentParser(prog="--suite"))
         suites = [words.parse_args(shlex.split(text)) for text in options.suite]
 
-    # Number the runs of each block in list order, then start the named slow runs first
+    # Number the runs of each block in list order
     runs = []
     for suite_options in suites:
         suite, jobs, xfails = read_suite(suite_options)
@@ -192,9 +190,7 @@ def main():
             label = "%s/%s" % (job[0], job[1])
             if options.only and options.only not in label:
                 continue
-            first = any(pattern in label for pattern in suite["first"])
-            runs.append((not first, len(runs), suite, number, job, job in xfails))
-    runs.sort(key=lambda run: run[:2])
+            runs.append((suite, number, job, job in xfails))
     if not runs:
         print("runner: no test found")
         print("0 passed, 1 failed")
@@ -204,7 +200,7 @@ def main():
     passed = failed = expected = unexpected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = {pool.submit(run_case, job, suite, options.timeout, number): (suite, xfail)
-                   for _, _, suite, number, job, xfail in runs}
+                   for suite, number, job, xfail in runs}
         for future in concurrent.futures.as_completed(futures):
             suite, xfail = futures[future]
             label, ok, summary, seconds, log = future.result()
