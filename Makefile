@@ -260,39 +260,47 @@ $(addprefix formal-,deparser parser ma): formal-%:
 	@mkdir -p $(BUILD)
 	TMPDIR=/tmp $(PYTHON) formal/run_formal.py --block $* --build $(BUILD) --jobs $(JOBS)
 
-# Lay out one unit
-UNIT ?= gdp_valid_decoder
+# Lay out one unit of the deparser, or of the stage with BLOCK=ma
+PNR_BLOCK := $(if $(filter all,$(BLOCK)),deparser,$(BLOCK))
+deparser_PNR_UNIT := gdp_valid_decoder
+deparser_PNR_SDC := syn/pnr/constraint.sdc
+ma_PNR_UNIT := gdp_ma_out
+ma_PNR_SDC := syn/pnr/ma_constraint.sdc
+UNIT ?= $($(PNR_BLOCK)_PNR_UNIT)
 UNIT_SIZE ?= full
 PNR_BUILD ?= build-pnr
 PNR_CORES ?= 4
 PNR_WORK = $(CURDIR)/$(PNR_BUILD)/$(UNIT)
 PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)/$(UNIT_SIZE)
 PNR_FLOW = TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) GDP_BLOCK=$(PNR_BLOCK) \
 	  UNIT=$(UNIT) UNIT_SIZE=$(UNIT_SIZE) NUM_CORES=$(PNR_CORES)
+PNR_NAMED = GDP_NAMED="$$($(PYTHON) syn/pnr_report.py --unit $(UNIT) --named-patterns)"
 
 pnr:
 	@mkdir -p $(PNR_WORK)
-	@echo "pnr: $(UNIT) at $(UNIT_SIZE) size in $(PNR_WORK)"
+	@echo "pnr: $(UNIT) of the $(PNR_BLOCK) at $(UNIT_SIZE) size in $(PNR_WORK)"
 	$(PNR_FLOW) finish
 	@echo "pnr: timing by corner"
 	@rm -f $(PNR_REPORTS)/6_corners.rpt $(PNR_REPORTS)/6_corners_paths.rpt
 	GDP_CORNERS_RPT=$(PNR_REPORTS)/6_corners.rpt GDP_PATHS_RPT=$(PNR_REPORTS)/6_corners_paths.rpt \
-	  $(PNR_FLOW) GUI_TIMING=1 open_final < syn/pnr/corners.tcl > $(PNR_WORK)/corners.log 2>&1
+	  $(PNR_NAMED) $(PNR_FLOW) GUI_TIMING=1 open_final < syn/pnr/corners.tcl \
+	  > $(PNR_WORK)/corners.log 2>&1
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE)
 
 # Time a laid-out unit again against the current constraints
 # PNR_STAGE=grt times the database after global routing, with its estimated wires, when
-# detailed routing has not finished.
+# detailed routing has not finished. PNR_STAGE=floorplan times the floorplan with ideal
+# clocks and without the reset paths, to check the constraints before a layout.
 PNR_STAGE ?= final
 
 pnr-sta:
-	@echo "pnr-sta: $(UNIT) at $(UNIT_SIZE) size in $(PNR_WORK), $(PNR_STAGE) database"
+	@echo "pnr-sta: $(UNIT) of the $(PNR_BLOCK) at $(UNIT_SIZE) size, $(PNR_STAGE) database"
 	@rm -f $(PNR_REPORTS)/sta_$(PNR_STAGE).rpt $(PNR_REPORTS)/sta_$(PNR_STAGE)_paths.rpt
-	GDP_SDC=$(CURDIR)/syn/pnr/constraint.sdc \
+	GDP_SDC=$(CURDIR)/$($(PNR_BLOCK)_PNR_SDC) GDP_STAGE=$(PNR_STAGE) \
 	  GDP_CORNERS_RPT=$(PNR_REPORTS)/sta_$(PNR_STAGE).rpt \
 	  GDP_PATHS_RPT=$(PNR_REPORTS)/sta_$(PNR_STAGE)_paths.rpt \
-	  $(PNR_FLOW) GUI_TIMING=1 open_$(PNR_STAGE) < syn/pnr/corners.tcl \
+	  $(PNR_NAMED) $(PNR_FLOW) GUI_TIMING=1 open_$(PNR_STAGE) < syn/pnr/corners.tcl \
 	  > $(PNR_WORK)/sta_$(PNR_STAGE).log 2>&1
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE) \
 	  --corners sta_$(PNR_STAGE).rpt --stage $(PNR_STAGE)

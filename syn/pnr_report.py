@@ -15,7 +15,30 @@ SLACK = re.compile(r"^slack (\w+) (setup|hold) (-?[0-9.]+(?:e[+-]?\d+)?|inf|-inf
 UNROUTED = re.compile(r"^unrouted (\d+)$")
 GATES = re.compile(r"^gates (\d+)$")
 GATE_ENABLE = re.compile(r"^gate_enable (\w+) (setup|hold) (-?[0-9.]+) (\S+)$")
+NAMED = re.compile(r"^named (\w+) (setup|hold) (-?[0-9.]+) (\S+) (\S+) (\S.*)$")
+UNCONSTRAINED = re.compile(r"^unconstrained (\d+)$")
 DRC_LINE = re.compile(r"^(violation type:|\s+srcs:|\s+bbox = |\s+layer |\s+congestion information:|\s+comment:)")
+
+# Named paths of each unit as (label, start pattern, end pattern), where a pattern matches the
+# start of a register or tile pin name and an empty start pattern takes every start point
+NAMED_PATHS = {
+    "gdp_ma_key": [
+        ("key container selects", "", "match_key_r"),
+    ],
+    "gdp_ma_match": [
+        ("match way read address", "", "g_way*raddr_in"),
+    ],
+    "gdp_ma_salu": [
+        ("forwarded update loop", "g_array*result_word_r", "g_array*result_word_r"),
+        ("array read into the update", "g_array*u_regfile", "g_array*result_word_r"),
+        ("stateful operand selects", "", "g_array*operand_r"),
+        ("register array read address", "", "g_array*raddr_in"),
+    ],
+    "gdp_ma_action": [
+        ("action source A selects", "", "source_a_r"),
+        ("action table read address", "", "u_table*raddr_in"),
+    ],
+}
 
 
 class ReportError(Exception):
@@ -101,11 +124,13 @@ def drc_count(path):
 
 
 def corner_figures(path):
-    """Return the slacks, unrouted nets, clock gate count and gate enable slacks."""
+    """Return the slacks, unrouted nets, clock gate count, gate enable slacks, unconstrained
+    endpoints and named path slacks."""
     text = read(path)
     slacks = {}
     enables = {}
-    unrouted = gates = None
+    named = {}
+    unrouted = gates = unconstrained = None
     for number, line in enumerate(text.splitlines(), 1):
         found = SLACK.match(line)
         if found:
@@ -124,6 +149,15 @@ def corner_figures(path):
         if found:
             enables[(found.group(1), found.group(2))] = (float(found.group(3)), found.group(4))
             continue
+        found = NAMED.match(line)
+        if found:
+            named[(found.group(6), found.group(1), found.group(2))] = (
+                float(found.group(3)), found.group(4), found.group(5))
+            continue
+        found = UNCONSTRAINED.match(line)
+        if found:
+            unconstrained = int(found.group(1))
+            continue
         raise ReportError("unparsed line %d in %s: %s" % (number, path, line))
     for key in (("WC", "setup"), ("BC", "hold")):
         if key not in slacks:
@@ -134,18 +168,31 @@ def corner_figures(path):
         raise ReportError("no unrouted net count in %s" % path)
     if gates is None:
         raise ReportError("no clock gate count in %s" % path)
-    return slacks, unrouted, gates, enables
+    if unconstrained is None:
+        raise ReportError("no unconstrained endpoint count in %s" % path)
+    return slacks, unrouted, gates, enables, unconstrained, named
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--work", required=True, help="WORK_HOME of the layout run")
+    parser.add_argument("--work", help="WORK_HOME of the layout run")
     parser.add_argument("--unit", required=True)
     parser.add_argument("--size", default="full")
     parser.add_argument("--corners", default="6_corners.rpt", help="timing by corner report")
-    parser.add_argument("--stage", default="final", choices=["final", "grt"],
+    parser.add_argument("--stage", default="final", choices=["final", "grt", "floorplan"],
                         help="database the timing comes from")
+    parser.add_argument("--named-patterns", action="store_true",
+                        help="print the unit's named paths for corners.tcl and stop")
     options = parser.parse_args()
+    named_paths = NAMED_PATHS.get(options.unit, [])
+
+    # Hand the named paths to the timing script
+    if options.named_patterns:
+        print(";".join("|".join(entry) for entry in named_paths))
+        return 0
+    if not options.work:
+        parser.error("--work is required")
+
     reports = os.path.join(options.work, "reports", "asap7", options.unit, options.size)
     logs = os.path.join(options.work, "logs", "asap7", options.unit, options.size)
     print("pnr report: %s at %s size, %s" % (options.unit, options.size, reports), flush=True)
@@ -159,7 +206,8 @@ def main():
             area, utilization = final_area(os.path.join(logs, "6_report.log"))
             placed = final_cells(os.path.join(logs, "6_report.log"))
             drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
-        slacks, unrouted, gates, enables = corner_figures(os.path.join(reports, options.corners))
+        slacks, unrouted, gates, enables, unconstrained, named = corner_figures(
+            os.path.join(reports, options.corners))
     except ReportError as error:
         print("pnr report: %s" % error)
         print("pnr report: FAIL")
@@ -171,14 +219,23 @@ def main():
     if routed:
         print("cells after layout       %d (fill and tap cells left out)" % placed)
         print("design area              %.1f um2 at %.0f%% utilization" % (area, utilization))
-    else:
+    elif options.stage == "grt":
         print("timing after global routing, with estimated wires, no routed result")
+    else:
+        print("timing at the floorplan, with ideal clocks and no wires, reset paths left out")
     for (corner, check), (worst, total) in sorted(slacks.items()):
         print("%-5s slack at %-2s       worst %.1f ps, total negative %.1f ps"
               % (check, corner, worst, total))
     print("clock gates              %d" % gates)
     for (corner, check), (slack, start) in sorted(enables.items()):
         print("gate enable %-5s at %-2s worst %.1f ps from %s" % (check, corner, slack, start))
+    print("unconstrained endpoints  %d" % unconstrained)
+    for label, _, _ in named_paths:
+        for corner, check in (("WC", "setup"), ("BC", "hold")):
+            if (label, corner, check) in named:
+                slack, start, end = named[(label, corner, check)]
+                print("named %-5s at %-2s       %.1f ps, %s: %s to %s"
+                      % (check, corner, slack, label, start, end))
     if routed:
         print("router DRC violations    %d" % drc)
         print("unrouted nets            %d" % unrouted)
@@ -192,6 +249,13 @@ def main():
         if slack < 0 and (corner, check) in (("WC", "setup"), ("BC", "hold")):
             failures.append("negative %s slack at a clock gate enable at %s (%.1f ps)"
                             % (check, corner, slack))
+    if unconstrained:
+        failures.append("%d unconstrained endpoints" % unconstrained)
+    for label, _, _ in named_paths:
+        for corner, check in (("WC", "setup"), ("BC", "hold")):
+            if (label, corner, check) not in named:
+                failures.append("named path '%s' missing from the %s report at %s"
+                                % (label, check, corner))
     if routed and drc:
         failures.append("%d router DRC violations" % drc)
     if routed and unrouted:
@@ -199,8 +263,10 @@ def main():
     for failure in failures:
         print("pnr report: %s" % failure)
     verdict = "FAIL" if failures else "PASS"
-    if not routed:
+    if options.stage == "grt":
         verdict += ", timing after global routing only"
+    elif options.stage == "floorplan":
+        verdict += ", timing at the floorplan only"
     print("pnr report: %s" % verdict)
     return 1 if failures else 0
 

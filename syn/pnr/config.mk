@@ -2,6 +2,7 @@
 
 GDP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
+GDP_BLOCK ?= deparser
 UNIT ?= gdp_valid_decoder
 UNIT_SIZE ?= full
 
@@ -15,13 +16,33 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 export SYNTH_HIERARCHICAL = 0
 
-export VERILOG_FILES = $(addprefix $(GDP_ROOT)/,$(shell cat $(GDP_ROOT)/rtl/gdp.f))
 export VERILOG_DEFINES = -D GDP_ASAP7
+
+ifeq ($(GDP_BLOCK),deparser)
+export VERILOG_FILES = $(addprefix $(GDP_ROOT)/,$(shell cat $(GDP_ROOT)/rtl/gdp.f))
 export SDC_FILE = $(GDP_ROOT)/syn/pnr/constraint.sdc
 
 # Program table tiles
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+else ifeq ($(GDP_BLOCK),ma)
+export VERILOG_FILES = $(addprefix $(GDP_ROOT)/,$(shell cat $(GDP_ROOT)/rtl/gdp_ma.f))
+export SDC_FILE = $(GDP_ROOT)/syn/pnr/ma_constraint.sdc
+
+# Match ways, register arrays and action table tiles
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+	$(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+
+# Keep flops off DFFHQx4 as the stage's synthesis does, so the layout starts from the same
+# netlist and area
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* DFFHQx4_ASAP7_75t_R
+else
+$(error no layout configuration for block $(GDP_BLOCK))
+endif
+
+# Tile placement
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 

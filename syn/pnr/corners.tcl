@@ -8,6 +8,14 @@ if {[info exists ::env(GDP_SDC)]} {
   }
 }
 
+# Time data pins only before placement, because the reset net is unbuffered then
+if {[info exists ::env(GDP_STAGE)] && $::env(GDP_STAGE) in {synth floorplan}} {
+  set reset [get_ports -quiet i_rst_n]
+  if {[llength $reset] > 0} {
+    set_false_path -from $reset
+  }
+}
+
 set report [open $::env(GDP_CORNERS_RPT) w]
 
 # Record the worst and total negative slack of each check at each corner
@@ -45,6 +53,64 @@ if {[llength $gates] > 0} {
         -group_path_count 1] 0]
       puts $report [format "gate_enable %s %s %.2f %s" $corner $check \
         [get_property $path slack] [get_full_name [get_property $path startpoint]]]
+    }
+  }
+}
+
+# Count the endpoints that no constraint reaches
+sta::redirect_string_begin
+check_setup -verbose -unconstrained_endpoints
+set unconstrained_text [sta::redirect_string_end]
+set unconstrained 0
+regexp {There (?:is|are) (\d+) unconstrained endpoint} $unconstrained_text -> unconstrained
+puts $report "unconstrained $unconstrained"
+puts -nonewline $unconstrained_text
+
+# Collect the register and tile pins whose full name starts with a pattern
+proc pattern_pins {pins pattern} {
+  set found {}
+  foreach pin $pins {
+    if {[string match "${pattern}*" [get_full_name $pin]]} {
+      lappend found $pin
+    }
+  }
+  return $found
+}
+
+# Time each named path, given as "label|from pattern|to pattern" entries separated by
+# semicolons, where an empty from pattern takes every start point. A path that finds no pin
+# or no timed path is left out, and the report script fails on it.
+if {[info exists ::env(GDP_NAMED)] && $::env(GDP_NAMED) ne ""} {
+  set tiles [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile*"]
+  set start_pins [concat [all_registers -clock_pins] \
+    [get_pins -quiet -of_objects $tiles -filter "direction == input && is_clock"]]
+  set end_pins [concat [all_registers -data_pins] \
+    [get_pins -quiet -of_objects $tiles -filter "direction == input && !is_clock"]]
+  foreach entry [split $::env(GDP_NAMED) ";"] {
+    lassign [lmap part [split $entry "|"] {string trim $part}] label from_pattern to_pattern
+    set to [pattern_pins $end_pins $to_pattern]
+    set from {}
+    if {$from_pattern ne ""} {
+      set from [pattern_pins $start_pins $from_pattern]
+    }
+    if {[llength $to] == 0 || ($from_pattern ne "" && [llength $from] == 0)} {
+      puts "corners: named path $label matches no pin"
+      continue
+    }
+    set range [list -to $to]
+    if {$from_pattern ne ""} {
+      lappend range -from $from
+    }
+    foreach {corner check min_max} {WC setup max BC hold min} {
+      set path [lindex [find_timing_paths {*}$range -path_delay $min_max -scenes $corner \
+        -group_path_count 1] 0]
+      if {$path eq ""} {
+        puts "corners: named path $label has no $check path at $corner"
+        continue
+      }
+      puts $report [format "named %s %s %.2f %s %s %s" $corner $check \
+        [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+        [get_full_name [get_property $path endpoint]] $label]
     }
   }
 }
