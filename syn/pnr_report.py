@@ -243,10 +243,15 @@ def main():
     # Judge the figures
     if setup < 0:
         failures.append("negative setup slack at WC (%.1f ps)" % setup)
-    if hold < 0:
+    # Judge hold only once the clock tree is in, because the flow adds the hold buffers at CTS
+    judged = [("WC", "setup"), ("BC", "hold")]
+    if options.stage == "floorplan":
+        judged = [("WC", "setup")]
+        print("hold is reported only, it is repaired after CTS")
+    elif hold < 0:
         failures.append("negative hold slack at BC (%.1f ps)" % hold)
     for (corner, check), (slack, _) in sorted(enables.items()):
-        if slack < 0 and (corner, check) in (("WC", "setup"), ("BC", "hold")):
+        if slack < 0 and (corner, check) in judged:
             failures.append("negative %s slack at a clock gate enable at %s (%.1f ps)"
                             % (check, corner, slack))
     if unconstrained:

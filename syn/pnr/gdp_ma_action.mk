@@ -4,5 +4,5 @@
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.50
 
-# Place the 6,660 pins one track apart, the default spacing leaves room for about 4,700
+# Place the 6,660 pins one track apart, the default spacing leaves room for about 4,800
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

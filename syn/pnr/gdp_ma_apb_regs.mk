@@ -3,5 +3,6 @@
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.55
 
-# Place the 2,206 pins one track apart, the default spacing leaves room for about 2,300
+# Place the 2,206 pins one track apart, at the default spacing they would take about 90 % of
+# the 2,400 places on the die edge
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
