@@ -276,8 +276,10 @@ PNR_FLOW = TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) GDP_BLOCK=$(PNR_BLOCK) \
 	  UNIT=$(UNIT) UNIT_SIZE=$(UNIT_SIZE) NUM_CORES=$(PNR_CORES)
 PNR_NAMED = GDP_NAMED="$$($(PYTHON) syn/pnr_report.py --unit $(UNIT) --named-patterns)"
+PNR_KNOWN = $(if $($(PNR_BLOCK)_PNR_SDC),true,echo "no layout configuration for $(PNR_BLOCK)"; false)
 
 pnr:
+	@$(PNR_KNOWN)
 	@mkdir -p $(PNR_WORK)
 	@echo "pnr: $(UNIT) of the $(PNR_BLOCK) at $(UNIT_SIZE) size in $(PNR_WORK)"
 	$(PNR_FLOW) finish
@@ -295,6 +297,7 @@ pnr:
 PNR_STAGE ?= final
 
 pnr-sta:
+	@$(PNR_KNOWN)
 	@echo "pnr-sta: $(UNIT) of the $(PNR_BLOCK) at $(UNIT_SIZE) size, $(PNR_STAGE) database"
 	@rm -f $(PNR_REPORTS)/sta_$(PNR_STAGE).rpt $(PNR_REPORTS)/sta_$(PNR_STAGE)_paths.rpt
 	GDP_SDC=$(CURDIR)/$($(PNR_BLOCK)_PNR_SDC) GDP_STAGE=$(PNR_STAGE) \
