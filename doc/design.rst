@@ -306,20 +306,20 @@ and no negative setup slack at WC or hold slack at BC.
      - 848.3 / 319.1
      - 0
    * - ``gdp_payload_merger``
-     - without the uncertainty
-     - 14,153
-     - 1,850
-     - 89.7
-     - 22.2
-     - 1,256.7 / 201.2
+     - current
+     - 14,283
+     - 1,860
+     - 84.4
+     - 8.0
+     - 1,183.7 / 172.9
      - 0
-   * - ``gdp_valid_decoder``
-     - without the uncertainty
-     - 16,686
-     - 2,797
-     - 97.7
-     - 21.7
-     - 948.6 / 361.6
+   * - ``gdp_valid_decoder``, hold repaired to 10 ps
+     - current
+     - 16,864
+     - 2,812
+     - 102.7
+     - 8.1
+     - 868.7 / 341.3
      - 0
    * - ``gdp_pnr_tables``, 16 tiles as macros
      - without the uncertainty
@@ -330,12 +330,12 @@ and no negative setup slack at WC or hold slack at BC.
      - no clock gate
      - 0
    * - ``gdp_field_updater``, ``ip4sums0``
-     - without the uncertainty
-     - 39,012
-     - 4,287
-     - 214.1
-     - 25.3
-     - 902.0 / 408.6
+     - current
+     - 39,015
+     - 4,290
+     - 217.2
+     - 10.4
+     - 830.6 / 384.6
      - 0
    * - ``gdp_hdr_xbar``, ``lanes4``, 25 % utilization, after global routing
        (``make pnr-sta PNR_STAGE=grt``)
@@ -351,20 +351,20 @@ The worst setup path of each unit ends at a port, against the budget that the
 SDC gives it (the framer's ``o_beat_ready``, the merger's ``o_hdr_ready``, the
 decoder's ``o_emitted_p2``, the program word ``o_prog`` of the tables).
 
-The framer and the packet pipeline ran on the current RTL and SDC, and the
-updater on the current RTL before the clock uncertainty. The merger, the
-decoder and the tables ran on the RTL before the width names and the
-concurrent invariant checks, and the crossbar on the RTL before the width
-names. Yosys equivalence checks (``equiv_make``, ``equiv_simple`` and
-``equiv_induct``), which no make target runs, proved the layout parameters
-and the width names equal to the RTL before them, with 27,390 of 27,390 and
-115,151 of 115,151 cells proven. After the idle budgets of the SDC were split,
-``make pnr-sta`` gave the four units laid out before the uncertainty the same
-worst slacks as ``make pnr``, because no idle path is the worst path of a
-unit. Their routed databases were not kept after that, so they can only be
-timed against the uncertainty by a new run. A new run of the merger left
-4,227 violations after its first detailed routing pass and was stopped in its
-second pass.
+The framer, the packet pipeline, the merger, the decoder and the updater ran
+on the current RTL and SDC. The tables ran on the RTL before the width names
+and the concurrent invariant checks and against the SDC before the clock
+uncertainty, and the crossbar on the RTL before the width names. Yosys
+equivalence checks (``equiv_make``, ``equiv_simple`` and ``equiv_induct``),
+which no make target runs, proved the layout parameters and the width names
+equal to the RTL before them, with 27,390 of 27,390 and 115,151 of 115,151
+cells proven.
+
+The decoder's first run against the current SDC ended 0.8 ps short of hold
+at BC, on a flop-to-flop shift of the slot map whose clock leaves differ by
+23 ps. The flow repairs hold before detailed routing, and the routed wires
+moved that path after the repair. ``syn/pnr/gdp_valid_decoder.mk`` therefore
+repairs hold to 10 ps, and the second run met with 8.1 ps.
 
 Detailed routing
 ~~~~~~~~~~~~~~~~
@@ -379,6 +379,26 @@ is not the cause. The run at 35 % and 0.45 was left to go on, and it
 converged after nine passes (20,267, 4,193, 3,994, 150, 17, 4, 4, 1, 1 and
 none) in 3.5 hours at up to 18.7 GB. It passes ``make pnr`` with no change to
 the unit, so the earlier runs were only stopped too early.
+
+The other units converge the same way. Their violations after each pass
+were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Unit
+     - Violations after each pass
+     - Time, peak memory
+   * - ``gdp_payload_merger``
+     - 2,913, 480, 309, 9, 6, 4, 4, none
+     - 36 min, 5.4 GB
+   * - ``gdp_valid_decoder`` (second run)
+     - 2,043, 198, 73, none
+     - 27 min, 5.8 GB
+   * - ``gdp_field_updater``, ``ip4sums0``
+     - 17,560, 6,536, 6,053, 406, 25, 3, 2, 2, none
+     - 84 min, 12.4 GB
 
 ``make pnr-drc-bins`` binned the violations of its second pass by the cell
 master under each one and by its distance from the die edge and the nearest

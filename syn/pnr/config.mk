@@ -56,5 +56,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.55
 
+# Repair hold to 10 ps
+# The flow repairs hold before detailed routing, and the routed wires then took up to 4.7 ps
+# from short paths at BC (a slot map shift in the decoder, tile write data in the tables).
+export HOLD_SLACK_MARGIN ?= 10
+
 # Unit settings
 include $(GDP_ROOT)/syn/pnr/$(UNIT).mk
