@@ -305,14 +305,19 @@ DRC_ODB ?= $(PNR_WORK)/results/asap7/$(UNIT)/$(UNIT_SIZE)/5_1_grt.odb
 pnr-drc-bins:
 	openroad -python -no_splash syn/pnr_drc_bins.py --odb $(DRC_ODB) --report $(DRC_REPORT)
 
-# Simulate a synthesized netlist at gate level, the deparser's unless BLOCK=parser
-GLS_BLOCK := $(if $(filter parser,$(BLOCK)),parser,deparser)
+# Simulate a synthesized netlist at gate level, the deparser's unless BLOCK=parser or BLOCK=ma
+GLS_BLOCK := $(if $(filter parser ma,$(BLOCK)),$(BLOCK),deparser)
 GLS_NETLIST_deparser := $(BUILD)/synth-deparser/results/asap7/gdp/base/1_2_yosys.v
 GLS_NETLIST_parser := $(BUILD)/synth-parser/results/asap7/gdp_parser/base/1_2_yosys.v
+GLS_NETLIST_ma := $(BUILD)/synth-ma/results/asap7/gdp_ma/base/1_2_yosys.v
 GLS_NETLIST ?= $(GLS_NETLIST_$(GLS_BLOCK))
-GLS_BUILD ?= $(if $(filter parser,$(GLS_BLOCK)),build-gls-parser,build-gls)
+GLS_BUILD_deparser := build-gls
+GLS_BUILD_parser := build-gls-parser
+GLS_BUILD_ma := build-gls-ma
+GLS_BUILD ?= $(GLS_BUILD_$(GLS_BLOCK))
 GLS_EXTRA ?=
 GLS_CHECKS ?= reset traffic top
+GLS_TESTS ?=
 GLS_JOBS ?= 3
 GLS_CXX ?=
 
@@ -320,7 +325,7 @@ gls:
 	$(PYTHON) dv/gls/run_gls.py --block $(GLS_BLOCK) --netlist $(GLS_NETLIST) --build $(GLS_BUILD) \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --jobs $(GLS_JOBS) \
 	  --checks $(GLS_CHECKS) $(if $(GLS_EXTRA),--extra $(GLS_EXTRA)) \
-	  $(if $(GLS_CXX),--cxx $(GLS_CXX))
+	  $(if $(GLS_TESTS),--tests $(GLS_TESTS)) $(if $(GLS_CXX),--cxx $(GLS_CXX))
 
 # Run the planted faults
 mutants: $(addprefix mutants-,$(CHECK_BLOCKS))

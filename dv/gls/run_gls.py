@@ -50,13 +50,34 @@ PRS_TB_FILES = [
     "dv/parser/top/prs_tb_pkg.sv",
     "dv/parser/top/tb_parser.sv",
 ]
+MA_ICARUS_CHECKS = [
+    ("reset", "reset from X", "ma_gls_reset", "dv/gls/ma_gls_reset.sv", "gls reset:"),
+    ("traffic", "traffic from X", "ma_gls_traffic", "dv/gls/ma_gls_traffic.sv", "gls traffic:"),
+]
+# The stage's bench without its bound assertions and cover points, which reach inside the RTL
+MA_TB_FILES = [
+    "+incdir+dv/ma/top",
+    "rtl/gdp_pkg.sv",
+    "rtl/gdp_ma_pkg.sv",
+    "rtl/gdp_prs_pkg.sv",
+    "dv/parser/top/prs_model_pkg.sv",
+    "dv/ma/top/ma_model_pkg.sv",
+    "dv/ma/top/ma_tb_pkg.sv",
+    "dv/ma/top/tb_ma.sv",
+]
+# The stage's bench has no smoke or kat test, so it runs its known-answer group
+MA_TESTS = ["hash", "flow_counter", "counter64", "count_min", "bloom", "max", "routing"]
 
-# Blocks: netlist top, Icarus checks, top-level testbench and its files
+# Blocks: netlist top, Icarus checks, top-level testbench, its files and tests, more macro models
 BLOCKS = {
     "deparser": {"top": "gdp_top", "checks": ICARUS_CHECKS, "bench": "tb_top",
-                 "files": TB_FILES, "scapy": None},
+                 "files": TB_FILES, "scapy": None, "tests": ["smoke", "kat"], "macros": []},
     "parser": {"top": "gdp_parser_top", "checks": PRS_ICARUS_CHECKS, "bench": "tb_parser",
-               "files": PRS_TB_FILES, "scapy": "dv/parser/scripts/prs_scapy.py"},
+               "files": PRS_TB_FILES, "scapy": "dv/parser/scripts/prs_scapy.py",
+               "tests": ["smoke", "kat"], "macros": []},
+    "ma": {"top": "gdp_ma_top", "checks": MA_ICARUS_CHECKS, "bench": "tb_ma",
+           "files": MA_TB_FILES, "scapy": None, "tests": MA_TESTS,
+           "macros": ["dv/gls/fakeregfile_128x64.v"]},
 }
 
 
@@ -291,7 +312,7 @@ def main():
     parser.add_argument("--build", default="build-gls")
     parser.add_argument("--cells", required=True, help="the platform's verilog/stdcell folder")
     parser.add_argument("--extra", nargs="*", default=[], help="more cell models")
-    parser.add_argument("--tests", nargs="+", default=["smoke", "kat"])
+    parser.add_argument("--tests", nargs="+", help="top-level tests, the block's own list by default")
     parser.add_argument("--checks", nargs="+", choices=["reset", "traffic", "top"],
                         default=["reset", "traffic", "top"])
     parser.add_argument("--jobs", type=int, default=2)
@@ -311,7 +332,13 @@ def main():
     if check_netlist(netlist, block["top"]) is None:
         print("gls: 0 passed, 1 failed")
         return 1
-    own = [os.path.join(ROOT, path) for path in OWN_MODELS.values()]
+    own = [os.path.join(ROOT, path) for path in list(OWN_MODELS.values()) + block["macros"]]
+    missing = [path for path in own if not os.path.exists(path)]
+    if missing:
+        say("cell model %s not found" % ", ".join(os.path.relpath(path, ROOT) for path in missing))
+        print("gls: 0 passed, 1 failed")
+        return 1
+    tests = options.tests or block["tests"]
     extra = [os.path.abspath(path) for path in options.extra]
 
     # Run the chosen checks
@@ -332,14 +359,14 @@ def main():
                                                        options.timeout)
         results.append((label, ok))
     if "top" in options.checks:
-        say("top-level tests %s (Verilator)" % " ".join(options.tests))
+        say("top-level tests %s (Verilator)" % " ".join(tests))
         cxx = options.cxx or find_clang()
         if not cxx or not shutil.which(cxx):
             say("C++ compiler %s not found" % (cxx or "clang++"))
             cells = None
         else:
             cells = prepare_cells(options.cells, build, "cells-verilator", for_verilator=True)
-        ok = cells is not None and top_test(build, own + cells + extra, netlist, options.tests,
+        ok = cells is not None and top_test(build, own + cells + extra, netlist, tests,
                                             options.jobs, cxx, options.opt, options.timeout, block)
         results.append(("top-level tests", ok))
 
