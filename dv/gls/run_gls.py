@@ -51,6 +51,7 @@ PRS_TB_FILES = [
     "dv/parser/top/tb_parser.sv",
 ]
 MA_ICARUS_CHECKS = [
+    ("regfile", "RAM wrappers", "ma_gls_regfile", "dv/gls/ma_gls_regfile.sv", "gls regfile:"),
     ("reset", "reset from X", "ma_gls_reset", "dv/gls/ma_gls_reset.sv", "gls reset:"),
     ("traffic", "traffic from X", "ma_gls_traffic", "dv/gls/ma_gls_traffic.sv", "gls traffic:"),
 ]
@@ -313,7 +314,7 @@ def main():
     parser.add_argument("--cells", required=True, help="the platform's verilog/stdcell folder")
     parser.add_argument("--extra", nargs="*", default=[], help="more cell models")
     parser.add_argument("--tests", nargs="+", help="top-level tests, the block's own list by default")
-    parser.add_argument("--checks", nargs="+", choices=["reset", "traffic", "top"],
+    parser.add_argument("--checks", nargs="+", choices=["regfile", "reset", "traffic", "top"],
                         default=["reset", "traffic", "top"])
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cxx", help="C++ compiler of the top build, clang++ by default")
@@ -339,6 +340,12 @@ def main():
         print("gls: 0 passed, 1 failed")
         return 1
     tests = options.tests or block["tests"]
+    unknown = [name for name in options.checks
+               if name != "top" and name not in [check[0] for check in block["checks"]]]
+    if unknown:
+        say("no %s check for the %s" % (" or ".join(unknown), options.block))
+        print("gls: 0 passed, 1 failed")
+        return 1
     extra = [os.path.abspath(path) for path in options.extra]
 
     # Run the chosen checks
