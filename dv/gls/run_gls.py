@@ -66,8 +66,9 @@ MA_TB_FILES = [
     "dv/ma/top/ma_tb_pkg.sv",
     "dv/ma/top/tb_ma.sv",
 ]
-# The stage's bench has no smoke or kat test, so it runs its known-answer group
-MA_TESTS = ["hash", "flow_counter", "counter64", "count_min", "bloom", "max", "routing"]
+# The stage's bench has no smoke or kat test, so it runs its known-answer group, the long hash
+# test last
+MA_TESTS = ["flow_counter", "counter64", "count_min", "bloom", "max", "routing", "hash"]
 
 # Blocks: netlist top, Icarus checks, top-level testbench, its files and tests, more macro models
 BLOCKS = {
