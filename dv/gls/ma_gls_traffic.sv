@@ -825,7 +825,7 @@ module ma_gls_traffic;
     make_phv(4, "gateway bypass", K1_C70, K1_C41, 8'h3C, 16'd900, 32'h0000_0003, 1'b0);
     make_phv(5, "invalid action", K2_C70, K2_C41, 8'h11, 16'd1000, 32'h0000_0001, 1'b0);
     make_phv(6, "miss", K3_C70, K1_C41, 8'h3C, 16'd1100, 32'h0000_0001, 1'b0);
-    make_phv(7, "hit", K1_C70, K1_C41, 8'h3C, 16'd9000, 32'h0000_0001, 1'b0);
+    make_phv(7, "hit in both ways", K1_C70, K1_C41, 8'h3C, 16'd9000, 32'h0000_0001, 1'b0);
     make_phv(8, "miss", K3_C70, K1_C41, 8'h3C, 16'd1200, 32'h0000_0001, 1'b0);
     hit_key = key_of(in_data[0]) & MATCH_MASK;
     other_key = key_of(in_data[5]) & MATCH_MASK;
@@ -944,6 +944,9 @@ module ma_gls_traffic;
     threshold_word = {32'd0, 32'd20};
     array_write(1'b0, counter_index, counter_word);
     array_write(1'b1, threshold_index, threshold_word);
+
+    // Put the hit key in way B too, with the miss action, so that both ways hit and way A wins
+    commit_row(1'b1, row_b(hit_key), hit_key, MISS_ACTION, 32'hB0B0_0002);
     expect_hit(7);
     expect_miss(8);
     send_phvs(FIRST_BURST, NUM_PHVS - 1);
@@ -968,7 +971,7 @@ module ma_gls_traffic;
     check_reg("CNT_HIT", CNT_HIT, 32'd4);
     check_reg("CNT_MISS", CNT_MISS, 32'd3);
     check_reg("CNT_BYPASS", CNT_BYPASS, 32'd2);
-    check_reg("ERR_STATUS", ERR_STATUS, 32'h0000_0006);
+    check_reg("ERR_STATUS", ERR_STATUS, 32'h0000_0007);
     write_reg(ERR_STATUS, 32'h0000_0007);
     check_reg("ERR_STATUS after W1C", ERR_STATUS, 32'd0);
 
