@@ -66,9 +66,10 @@ MA_TB_FILES = [
     "dv/ma/top/ma_tb_pkg.sv",
     "dv/ma/top/tb_ma.sv",
 ]
-# The stage's bench has no smoke or kat test, so it runs its known-answer group, the long hash
-# test last
-MA_TESTS = ["flow_counter", "counter64", "count_min", "bloom", "max", "routing", "hash"]
+# The stage's bench has no smoke or kat test, so it runs its known-answer group
+# The hash test is left out, because its 110,000 cycles would take about 2 hours on the netlist
+# at 16 cycles a second. Name it in --tests to run it.
+MA_TESTS = ["flow_counter", "counter64", "count_min", "bloom", "max", "routing"]
 
 # Blocks: netlist top, Icarus checks, top-level testbench, its files and tests, more macro models
 BLOCKS = {
