@@ -672,9 +672,8 @@ module ma_gls_traffic;
     integer byte_index;
     integer shown;
     begin
-      $display(
-          "gls traffic: PHV %0d (%0s), taken in cycle %0d, offered from cycle %0d, handed on in cycle %0d",
-          index, in_name[index], sent_cycle[index], valid_cycle[index], seen_cycle[index]);
+      $display("gls traffic: PHV %0d (%0s), in at cycle %0d, offered from %0d, out at %0d", index,
+               in_name[index], sent_cycle[index], valid_cycle[index], seen_cycle[index]);
       shown = 0;
       for (byte_index = 0; byte_index < PHV_BYTES; byte_index = byte_index + 1) begin
         if (seen_data[index][8*byte_index+:8] !== want_data[index][8*byte_index+:8] && shown < 8)

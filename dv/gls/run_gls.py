@@ -315,9 +315,9 @@ def main():
     parser.add_argument("--build", default="build-gls")
     parser.add_argument("--cells", required=True, help="the platform's verilog/stdcell folder")
     parser.add_argument("--extra", nargs="*", default=[], help="more cell models")
-    parser.add_argument("--tests", nargs="+", help="top-level tests, the block's own list by default")
+    parser.add_argument("--tests", nargs="+", help="top-level tests, the block's own by default")
     parser.add_argument("--checks", nargs="+", choices=["regfile", "reset", "traffic", "top"],
-                        default=["reset", "traffic", "top"])
+                        help="checks to run, every check of the block by default")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cxx", help="C++ compiler of the top build, clang++ by default")
     parser.add_argument("--opt", default="-O0", help="its optimisation level")
@@ -342,7 +342,8 @@ def main():
         print("gls: 0 passed, 1 failed")
         return 1
     tests = options.tests or block["tests"]
-    unknown = [name for name in options.checks
+    checks = options.checks or [check[0] for check in block["checks"]] + ["top"]
+    unknown = [name for name in checks
                if name != "top" and name not in [check[0] for check in block["checks"]]]
     if unknown:
         say("no %s check for the %s" % (" or ".join(unknown), options.block))
@@ -352,7 +353,7 @@ def main():
 
     # Run the chosen checks
     results = []
-    icarus = [check for check in block["checks"] if check[0] in options.checks]
+    icarus = [check for check in block["checks"] if check[0] in checks]
     icarus_cells = None
     missing = [tool for tool in ("iverilog", "vvp") if not shutil.which(tool)]
     if icarus and missing:
@@ -367,7 +368,7 @@ def main():
                                                        name, top, testbench, prefix,
                                                        options.timeout)
         results.append((label, ok))
-    if "top" in options.checks:
+    if "top" in checks:
         say("top-level tests %s (Verilator)" % " ".join(tests))
         cxx = options.cxx or find_clang()
         if not cxx or not shutil.which(cxx):
