@@ -50,13 +50,37 @@ PRS_TB_FILES = [
     "dv/parser/top/prs_tb_pkg.sv",
     "dv/parser/top/tb_parser.sv",
 ]
+MA_ICARUS_CHECKS = [
+    ("regfile", "RAM wrappers", "ma_gls_regfile", "dv/gls/ma_gls_regfile.sv", "gls regfile:"),
+    ("reset", "reset from X", "ma_gls_reset", "dv/gls/ma_gls_reset.sv", "gls reset:"),
+    ("traffic", "traffic from X", "ma_gls_traffic", "dv/gls/ma_gls_traffic.sv", "gls traffic:"),
+]
+# The stage's bench without its bound assertions and cover points, which reach inside the RTL
+MA_TB_FILES = [
+    "+incdir+dv/ma/top",
+    "rtl/gdp_pkg.sv",
+    "rtl/gdp_ma_pkg.sv",
+    "rtl/gdp_prs_pkg.sv",
+    "dv/parser/top/prs_model_pkg.sv",
+    "dv/ma/top/ma_model_pkg.sv",
+    "dv/ma/top/ma_tb_pkg.sv",
+    "dv/ma/top/tb_ma.sv",
+]
+# The stage's bench has no smoke or kat test, so it runs its known-answer group
+# The hash test is left out, because its 110,000 cycles would take about 2 hours on the netlist
+# at 16 cycles a second. Name it in --tests to run it.
+MA_TESTS = ["flow_counter", "counter64", "count_min", "bloom", "max", "routing"]
 
-# Blocks: netlist top, Icarus checks, top-level testbench and its files
+# Blocks: netlist top, Icarus checks, top-level testbench, its files and tests, more macro models
 BLOCKS = {
     "deparser": {"top": "gdp_top", "checks": ICARUS_CHECKS, "bench": "tb_top",
-                 "files": TB_FILES, "scapy": None},
+                 "files": TB_FILES, "scapy": None, "tests": ["smoke", "kat"], "macros": []},
     "parser": {"top": "gdp_parser_top", "checks": PRS_ICARUS_CHECKS, "bench": "tb_parser",
-               "files": PRS_TB_FILES, "scapy": "dv/parser/scripts/prs_scapy.py"},
+               "files": PRS_TB_FILES, "scapy": "dv/parser/scripts/prs_scapy.py",
+               "tests": ["smoke", "kat"], "macros": []},
+    "ma": {"top": "gdp_ma_top", "checks": MA_ICARUS_CHECKS, "bench": "tb_ma",
+           "files": MA_TB_FILES, "scapy": None, "tests": MA_TESTS,
+           "macros": ["dv/gls/fakeregfile_128x64.v"]},
 }
 
 
@@ -291,9 +315,9 @@ def main():
     parser.add_argument("--build", default="build-gls")
     parser.add_argument("--cells", required=True, help="the platform's verilog/stdcell folder")
     parser.add_argument("--extra", nargs="*", default=[], help="more cell models")
-    parser.add_argument("--tests", nargs="+", default=["smoke", "kat"])
-    parser.add_argument("--checks", nargs="+", choices=["reset", "traffic", "top"],
-                        default=["reset", "traffic", "top"])
+    parser.add_argument("--tests", nargs="+", help="top-level tests, the block's own by default")
+    parser.add_argument("--checks", nargs="+", choices=["regfile", "reset", "traffic", "top"],
+                        help="checks to run, every check of the block by default")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cxx", help="C++ compiler of the top build, clang++ by default")
     parser.add_argument("--opt", default="-O0", help="its optimisation level")
@@ -311,12 +335,25 @@ def main():
     if check_netlist(netlist, block["top"]) is None:
         print("gls: 0 passed, 1 failed")
         return 1
-    own = [os.path.join(ROOT, path) for path in OWN_MODELS.values()]
+    own = [os.path.join(ROOT, path) for path in list(OWN_MODELS.values()) + block["macros"]]
+    missing = [path for path in own if not os.path.exists(path)]
+    if missing:
+        say("cell model %s not found" % ", ".join(os.path.relpath(path, ROOT) for path in missing))
+        print("gls: 0 passed, 1 failed")
+        return 1
+    tests = options.tests or block["tests"]
+    checks = options.checks or [check[0] for check in block["checks"]] + ["top"]
+    unknown = [name for name in checks
+               if name != "top" and name not in [check[0] for check in block["checks"]]]
+    if unknown:
+        say("no %s check for the %s" % (" or ".join(unknown), options.block))
+        print("gls: 0 passed, 1 failed")
+        return 1
     extra = [os.path.abspath(path) for path in options.extra]
 
     # Run the chosen checks
     results = []
-    icarus = [check for check in block["checks"] if check[0] in options.checks]
+    icarus = [check for check in block["checks"] if check[0] in checks]
     icarus_cells = None
     missing = [tool for tool in ("iverilog", "vvp") if not shutil.which(tool)]
     if icarus and missing:
@@ -331,15 +368,15 @@ def main():
                                                        name, top, testbench, prefix,
                                                        options.timeout)
         results.append((label, ok))
-    if "top" in options.checks:
-        say("top-level tests %s (Verilator)" % " ".join(options.tests))
+    if "top" in checks:
+        say("top-level tests %s (Verilator)" % " ".join(tests))
         cxx = options.cxx or find_clang()
         if not cxx or not shutil.which(cxx):
             say("C++ compiler %s not found" % (cxx or "clang++"))
             cells = None
         else:
             cells = prepare_cells(options.cells, build, "cells-verilator", for_verilator=True)
-        ok = cells is not None and top_test(build, own + cells + extra, netlist, options.tests,
+        ok = cells is not None and top_test(build, own + cells + extra, netlist, tests,
                                             options.jobs, cxx, options.opt, options.timeout, block)
         results.append(("top-level tests", ok))
 
