@@ -37,9 +37,8 @@ module gdp_prs_extract
 );
 
   localparam int unsigned NUM_LANES = MAX_LOOKUPS / 2;
-  localparam int unsigned DIGIT_W = 2;
-  localparam int unsigned RADIX = 1 << DIGIT_W;
-  localparam int unsigned ROT_LEVELS = POS_W / DIGIT_W;
+  localparam int unsigned EXT_BYTES = 64;
+  localparam int unsigned EXT_LEN_W = $clog2(EXT_BYTES) + 1;
   localparam int unsigned NIBBLE_W = 4;
   localparam int unsigned NIBBLES = 1 << NIBBLE_W;
 
@@ -52,16 +51,25 @@ module gdp_prs_extract
 
   typedef logic [7:0] byte_t;
 
-  // Bytes that rotator level L must produce, largest shift first
-  // Only PHV bytes 0 to 223 leave the last level, so a level needs only as many bytes
-  // beyond 224 as the levels after it can still shift.
-  function automatic int unsigned level_bytes(input int unsigned level);
-    int unsigned needed;
-    needed = PHV_BYTES - 1 + (WIN_BYTES >> (DIGIT_W * (level + 1)));
-    return (needed < WIN_BYTES) ? needed : WIN_BYTES;
+  // Size the funnel levels, largest shift first
+  function automatic int unsigned funnel_bytes(input int unsigned level);
+    return EXT_BYTES + (1 << (POS_W - 1 - level)) - 1;
   endfunction
 
-  localparam int unsigned LAST_BYTES = level_bytes(ROT_LEVELS - 2);
+  // Size the placement levels, smallest shift first
+  function automatic int unsigned place_bytes(input int unsigned level);
+    int unsigned needed;
+    needed = EXT_BYTES + (1 << (level + 1)) - 1;
+    return (needed < PHV_BYTES) ? needed : PHV_BYTES;
+  endfunction
+
+  // Pick the source of a shifted funnel byte
+  // A funnel byte whose source lies past the window end keeps its own byte. It feeds only
+  // PHV bytes that the mask drops, because a header never runs past the window end.
+  function automatic int unsigned funnel_source(input int unsigned index, input int unsigned step,
+                                                input int unsigned in_bytes);
+    return (index + step < in_bytes) ? index + step : index;
+  endfunction
 
   // Registers
   logic      [    WIN_W-1:0]                win_r;
@@ -202,36 +210,27 @@ module gdp_prs_extract
     end
   end
 
-  // Rotate and mask one header per lane
+  // Funnel, place and mask one header per lane
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    logic  [     POS_W-1:0]            amount;
-    logic  [  PHV_ADDR_W:0]            end_byte;
-    logic  [   NIBBLES-1:0]            hi_above_base;
-    logic  [   NIBBLES-1:0]            hi_at_base;
-    logic  [   NIBBLES-1:0]            lo_from_base;
-    logic  [   NIBBLES-1:0]            hi_below_end;
-    logic  [   NIBBLES-1:0]            hi_at_end;
-    logic  [   NIBBLES-1:0]            lo_below_end;
-    logic  [ PHV_BYTES-1:0]            from_base;
-    logic  [ PHV_BYTES-1:0]            below_end;
-    logic  [ PHV_BYTES-1:0]            covered;
-    logic  [ROT_LEVELS-1:0][RADIX-1:0] pick;
-    logic  [ PHV_BYTES-1:0][RADIX-1:0] take;
-    byte_t [ PHV_BYTES-1:0]            result;
-    byte_t [LAST_BYTES-1:0]            last_in;
+    logic  [EXT_LEN_W-1:0] ext_len;
+    logic  [ PHV_ADDR_W:0] end_byte;
+    logic  [  NIBBLES-1:0] hi_above_base;
+    logic  [  NIBBLES-1:0] hi_at_base;
+    logic  [  NIBBLES-1:0] lo_from_base;
+    logic  [  NIBBLES-1:0] hi_below_end;
+    logic  [  NIBBLES-1:0] hi_at_end;
+    logic  [  NIBBLES-1:0] lo_below_end;
+    logic  [PHV_BYTES-1:0] from_base;
+    logic  [PHV_BYTES-1:0] below_end;
+    logic  [PHV_BYTES-1:0] covered;
+    byte_t [EXT_BYTES-1:0] funnel;
+    byte_t [PHV_BYTES-1:0] placed;
+    byte_t [PHV_BYTES-1:0] result;
 
-    // Find the rotation and the end of the header in the PHV
-    assign amount   = hdr[lane].start - hdr[lane].base;
-    assign end_byte = {1'b0, hdr[lane].base} + {1'b0, hdr[lane].len};
-
-    // Decode each digit of the rotation one-hot
-    always_comb begin
-      for (int unsigned digit = 0; digit < ROT_LEVELS; digit++) begin
-        for (int unsigned value = 0; value < RADIX; value++) begin
-          pick[digit][value] = (amount[DIGIT_W*digit+:DIGIT_W] == DIGIT_W'(value));
-        end
-      end
-    end
+    // Clip the header to its first EXT_BYTES bytes
+    assign ext_len = (hdr[lane].len > 8'(EXT_BYTES)) ? EXT_LEN_W'(EXT_BYTES) :
+        EXT_LEN_W'(hdr[lane].len);
+    assign end_byte = {1'b0, hdr[lane].base} + (PHV_ADDR_W + 1)'(ext_len);
 
     // Decode base and end as nibble thermometers
     always_comb begin
@@ -258,11 +257,12 @@ module gdp_prs_extract
 
     assign write[lane] = covered;
 
-    // Rotate the window by every digit but the lowest
-    for (genvar level = 0; level < ROT_LEVELS - 1; level++) begin : g_level
-      localparam int unsigned STEP = WIN_BYTES >> (DIGIT_W * (level + 1));
-      localparam int unsigned IN_BYTES = (level == 0) ? WIN_BYTES : level_bytes(level - 1);
-      localparam int unsigned OUT_BYTES = level_bytes(level);
+    // Funnel the header out of the window, largest shift first
+    for (genvar level = 0; level < POS_W; level++) begin : g_funnel
+      localparam int unsigned BIT = POS_W - 1 - level;
+      localparam int unsigned STEP = 1 << BIT;
+      localparam int unsigned IN_BYTES = (level == 0) ? WIN_BYTES : funnel_bytes(level - 1);
+      localparam int unsigned OUT_BYTES = funnel_bytes(level);
 
       byte_t [ IN_BYTES-1:0] source;
       byte_t [OUT_BYTES-1:0] data;
@@ -270,32 +270,55 @@ module gdp_prs_extract
       if (level == 0) begin : g_window
         assign source = win_r;
       end else begin : g_chain
-        assign source = g_level[level-1].data;
+        assign source = g_funnel[level-1].data;
       end
 
-      // Levels that keep all 256 bytes wrap around the window end
       always_comb begin
         for (int unsigned index = 0; index < OUT_BYTES; index++) begin
-          data[index] = '0;
-          for (int unsigned value = 0; value < RADIX; value++) begin
-            data[index] = data[index] | ({$bits(byte_t) {pick[ROT_LEVELS-1-level][value]}} &
-                                         source[(index+value*STEP)&(WIN_BYTES-1)]);
+          data[index] = hdr[lane].start[BIT] ? source[funnel_source(index, STEP, IN_BYTES)] :
+              source[index];
+        end
+      end
+    end
+
+    assign funnel = g_funnel[POS_W-1].data;
+
+    // Place the funnel at the base, smallest shift first
+    // A byte with no source below keeps its own, and one past the input end takes the
+    // shifted byte. Neither reaches a covered PHV byte.
+    for (genvar level = 0; level < PHV_ADDR_W; level++) begin : g_place
+      localparam int unsigned STEP = 1 << level;
+      localparam int unsigned IN_BYTES = (level == 0) ? EXT_BYTES : place_bytes(level - 1);
+      localparam int unsigned OUT_BYTES = place_bytes(level);
+
+      byte_t [ IN_BYTES-1:0] source;
+      byte_t [OUT_BYTES-1:0] data;
+
+      if (level == 0) begin : g_funnel_out
+        assign source = funnel;
+      end else begin : g_chain
+        assign source = g_place[level-1].data;
+      end
+
+      always_comb begin
+        for (int unsigned index = 0; index < OUT_BYTES; index++) begin
+          if (index < STEP) begin
+            data[index] = source[index];
+          end else if (index >= IN_BYTES) begin
+            data[index] = source[index-STEP];
+          end else begin
+            data[index] = hdr[lane].base[level] ? source[index-STEP] : source[index];
           end
         end
       end
     end
 
-    assign last_in = g_level[ROT_LEVELS-2].data;
+    assign placed = g_place[PHV_ADDR_W-1].data;
 
-    // Apply the lowest digit with the write mask
+    // Keep the bytes this lane wins
     always_comb begin
       for (int unsigned index = 0; index < PHV_BYTES; index++) begin
-        result[index] = '0;
-        for (int unsigned value = 0; value < RADIX; value++) begin
-          take[index][value] = wins[lane][index] & pick[0][value];
-          result[index] = result[index] |
-              ({$bits(byte_t) {take[index][value]}} & last_in[index+value]);
-        end
+        result[index] = {$bits(byte_t) {wins[lane][index]}} & placed[index];
       end
     end
 

@@ -27,8 +27,8 @@ Units
    * - ``gdp_prs_tcam``
      - 64 entries in flops, five lookup ports, commit write and readback read
    * - ``gdp_prs_extract``
-     - Window and state after the last stage, five rotate-and-mask lanes and
-       the PHV register
+     - Window and state after the last stage, five funnel-and-place lanes
+       and the PHV register
    * - ``gdp_prs_csum``
      - C, m and ODD from the window and the marks
    * - ``gdp_prs_out``
@@ -211,15 +211,23 @@ when the matching valid is high. S loads ``i_in`` at the end of phases 3 and
 
 Lane i takes header i in the first step and header i + 5 in the second, and
 higher lanes win over lower ones within a step, so a header taken later
-always lands over an earlier one. A lane rotates E by the header's start less
-its base (modulo 256) and masks PHV bytes base to base + len - 1, dropping
-bytes at or past 224.
+always lands over an earlier one. A lane funnels the 64 bytes from the
+header's start out of E, places them at the header's base and masks PHV bytes
+base to base + n - 1, with n the smaller of len and 64. Bytes at or past 224
+are dropped.
 
-The rotation is four levels, one per two-bit digit of the distance (steps of
-64, 16, 4 and 1 bytes), each a one-hot four-way AND-OR. The lowest digit is
-merged with the write mask, so a lane's last level takes one of four bytes or
-none for each PHV byte. Each level keeps only the bytes that the levels after
-it can still bring into PHV bytes 0 to 223.
+The funnel is eight two-way levels, one per bit of the start, with the
+largest shift first. Each level keeps the 64 bytes and the bytes that the
+levels after it can still shift in, so the first level keeps 191 bytes and
+the last keeps 64. The placement is eight two-way levels, one per bit of the
+base, with the smallest shift first, and grows from 65 bytes to the 224 bytes
+of the PHV. A placement level has a select for 63 bytes only, because a byte
+below its shift or past its input has a single source.
+
+A level byte whose source lies outside the level's input keeps its own byte
+or takes the shifted byte instead of a zero. Such a byte reaches only PHV
+bytes that the mask drops. The first funnel level therefore needs no wrap
+around the end of E, because a header never runs past it.
 
 ``o_info`` holds the finished packet's bitmap, P (its position), program,
 error program and causes, and stays valid with ``o_phv_valid``.
