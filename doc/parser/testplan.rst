@@ -118,9 +118,11 @@ Top-level tests
        ``i_s_tuser`` on beats before the last
      - 1 to 8
    * - ``kat``
-     - The standard graph and the scapy cases of ``parser_std.txt``. Each
-       PHV is compared with the values scapy computed, and every case where
-       the model differs from scapy is printed
+     - The standard graph and the scapy cases of ``parser_std.txt`` (seeds 1
+       and 2) and of ``parser_ext_bound.txt`` (seed 1), whose IPv6
+       extension headers of 72 to 2,048 bytes are parsed whole or end in
+       WINDOW or SHORT. Each PHV is compared with the values scapy computed,
+       and every case where the model differs from scapy is printed
      - 1, 2
    * - ``errors``
      - Each cause at its boundary on a graph whose headers carry their own
@@ -139,6 +141,16 @@ Top-level tests
    * - ``phv223``
      - Extractions that end at and run past PHV byte 223
      - 1
+   * - ``ext_bound``
+     - Headers of 63, 64 and 65 bytes and of 96 to 248 bytes, with the
+       length from LEN_CONST and from each length mode. Each PHV must equal
+       bytes written by hand from the specification, and the model must
+       give the same: only the first 64 bytes are placed, a header can end
+       exactly at PHV byte 223 or run past it, an earlier header keeps its
+       bytes from EXT_BASE + 64 on, and the next header is looked up after
+       the whole length. Then SHORT and WINDOW of a long header, L4 headers
+       of 72 to 248 bytes, and 80 random stacks against the model
+     - 1, 2
    * - ``upstream``
      - ``i_s_tuser`` on the last beat inside and after the window, a short
        beat before the last, last beats whose tkeep has a gap or is empty,

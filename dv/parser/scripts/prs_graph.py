@@ -242,7 +242,8 @@ def build_graph(gen=0):
     entries.append(Entry("ipv6 other", value, mask, 1,
                          action(None, 40, done=True, header="ipv6", IP_MARK=1, IP_V6=1)))
     # A lookahead sets the bit of the extension's length, so that every length
-    # has its own emit slot. Longer extensions keep the old walk and end in WINDOW.
+    # has its own emit slot. An extension longer than 64 bytes gets no length bit,
+    # is parsed whole, and has only its first 64 bytes extracted.
     for length, instance in EXT_INSTANCES.items():
         value, mask = key("ipv6_ext_len", gen, (length // 8 - 1,))
         entries.append(Entry(f"ipv6_ext_len {length}", value, mask, 1,

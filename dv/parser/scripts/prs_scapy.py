@@ -26,7 +26,7 @@ try:
         raw,
     )
     from scapy.layers.inet import IPOption_NOP, IPOption_Router_Alert, in4_pseudoheader
-    from scapy.layers.inet6 import in6_pseudoheader
+    from scapy.layers.inet6 import HBHOptUnknown, in6_pseudoheader
     from scapy.layers.vxlan import VXLAN
     from scapy.utils import checksum
 except ImportError as error:
@@ -125,10 +125,28 @@ def tcp_options(count):
 
 def extension(kind, options):
     length = int(options.get("len", "8"))
-    if length % 8 or not 8 <= length <= 64:
-        raise Failure(f"extension header length {length} is not 8 to 64 in steps of 8")
+    if length % 8 or not 8 <= length <= 2048:
+        raise Failure(f"extension header length {length} is not 8 to 2048 in steps of 8")
     layer_class = IPv6ExtHdrHopByHop if kind == "hbh" else IPv6ExtHdrDestOpt
-    fields = {"options": [PadN(optdata=bytes(length - 4))]}
+
+    # Fill with options of at most 256 bytes, so that each one's data fits its length byte.
+    # fill=count gives an option of unknown type 0x1E with counting data in place of PadN, so
+    # that every byte of the header can be told apart in the PHV.
+    fill = options.get("fill", "pad")
+    if fill not in ("pad", "count"):
+        raise Failure(f"extension fill '{fill}' is not pad or count")
+    padding = []
+    left = length - 2
+    while left:
+        size = min(left, 256)
+        if fill == "count":
+            first = length - 2 - left + 1
+            data = bytes((first + index) & 0xFF for index in range(size - 2))
+            padding.append(HBHOptUnknown(otype=0x1E, optdata=data))
+        else:
+            padding.append(PadN(optdata=bytes(size - 2)))
+        left -= size
+    fields = {"options": padding}
     if "nh" in options:
         fields["nh"] = number(options["nh"])
     return layer_class(**fields)
@@ -432,7 +450,7 @@ def expected_from_scapy(frame, full_frame, tuser):
                 raise Failure(f"{step.kind} at byte {position} does not match scapy's dissection")
             header = HEADERS[step.kind]
             result.bitmap |= 1 << header.instance
-            placed = data[: max(0, PHV_BYTES - header.base)]
+            placed = data[: max(0, min(EXT_BYTES, PHV_BYTES - header.base))]
             result.phv[header.base:header.base + len(placed)] = placed
             taken.append((step.kind, step.layer, position))
         if step.program is not None:

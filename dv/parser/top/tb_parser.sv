@@ -531,6 +531,314 @@ module tb_parser;
     bench.check_counters();
   endtask
 
+  // Bound graph: a header's first byte picks its kind and extraction, its second byte its length
+  typedef struct packed {
+    bit [7:0] kind;
+    bit [7:0] len_const;
+    bit [1:0] len_mode;
+    bit [7:0] base;
+    bit [4:0] bit_index;
+  } bound_kind_t;
+
+  localparam bound_kind_t BOUND_KINDS[14] = '{
+      '{8'h40, 63, 0, 16, 1},
+      '{8'h41, 64, 0, 16, 2},
+      '{8'h42, 65, 0, 16, 3},
+      '{8'h43, 8, 3, 32, 4},
+      '{8'h44, 8, 3, 180, 5},
+      '{8'h45, 0, 1, 100, 6},
+      '{8'h46, 8, 3, 40, 7},
+      '{8'h48, 65, 0, 200, 11},
+      '{8'h49, 64, 0, 160, 12},
+      '{8'h4A, 65, 0, 159, 13},
+      '{8'h4B, 96, 0, 120, 14},
+      '{8'h4C, 60, 2, 64, 15},
+      '{8'h4D, 8, 3, 0, 16},
+      '{8'h4E, 40, 1, 8, 17}
+  };
+
+  function automatic void bound_graph();
+    prs_graph_gen gen = bench.gen;
+    bit [40:0] mask = key(0, 8'hFF, 8'hFF);
+    gen.clear();
+    for (int i = 0; i < $size(BOUND_KINDS); i++) begin
+      bound_kind_t k = BOUND_KINDS[i];
+      gen.add_entry(i, key(0, 1, k.kind), mask, 1, action0(1, 0, 1, 2), action1(
+                    3, k.len_const, 1, k.len_mode, 0), action2(1, k.bit_index, 1, k.base), 0);
+    end
+    gen.add_entry(20, key(0, 1, 8'hD0), mask, 1, action0(0), action1(0, 8, 0, 0, 1), action2(
+                  1, 8, 1, 0, 1, 3), 0);
+    gen.add_entry(21, key(0, 1, 8'hD1), mask, 1, action0(0), action1(0, 0, 0, 0, 1), action2(
+                  1, 9, 0, 0, 1, 4), 0);
+    gen.add_entry(22, key(0, 1, 8'h47), mask, 1, action0(0), action1(0, 8, 1, 3, 1), action2(
+                  1, 10, 1, 150, 1, 5), action3(0, 0, 1, 1, 6, 17));
+    gen.set_start(0, 1, offsets_word(0, 1, 2, 3));
+    gen.set_progs(1, 14);
+  endfunction
+
+  function automatic int unsigned bound_constant(bit [7:0] kind);
+    for (int i = 0; i < $size(BOUND_KINDS); i++) begin
+      bound_kind_t k = BOUND_KINDS[i];
+      if (k.kind == kind && k.len_mode == 0) return k.len_const;
+    end
+    return 0;
+  endfunction
+
+  // Append one header of the bound graph, with its length field set for the given length
+  function automatic void bound_header(ref bytes_t data, input bit [7:0] kind,
+                                       input int unsigned length);
+    bit [7:0] field = 8'($urandom);
+    case (kind)
+      8'h43, 8'h44, 8'h46, 8'h47, 8'h4D: field = 8'((length - 8) / 8);
+      8'h45: field = {4'($urandom), 4'(length / 4)};
+      8'h4C: field = {4'((length - 60) / 4), 4'($urandom)};
+      8'h4E: field = {4'($urandom), 4'((length - 40) / 4)};
+      default: ;
+    endcase
+    data.push_back(kind);
+    if (length == 0) return;
+    data.push_back(field);
+    for (int unsigned i = 2; i < length; i++) data.push_back(8'($urandom));
+  endfunction
+
+  function automatic prs_result_t hand_result(bit [31:0] bitmap, bit [3:0] prog, int offset,
+                                              bit [5:0] causes = 0);
+    prs_result_t want = '0;
+    want.bitmap = bitmap;
+    want.offset = 8'(offset);
+    want.cause  = causes;
+    want.error  = (causes != 0);
+    want.prog   = (causes != 0) ? 4'd14 : prog;
+    return want;
+  endfunction
+
+  // Place count packet bytes from byte from on at PHV byte base
+  function automatic void hand_copy(ref prs_result_t want, input bytes_t data, input int from,
+                                    input int base, input int count);
+    for (int i = 0; i < count; i++) want.phv[8*(base+i)+:8] = data[from+i];
+  endfunction
+
+  // Send a packet against hand values, and check that the model gives the same
+  task automatic send_hand(bytes_t data, prs_result_t want, string name);
+    prs_item     item = new(make_packet(data, 0, name));
+    prs_result_t predicted = model.predict(item.pkt);
+    string       diff = prs_result_diff(want, predicted);
+    tally(diff == "", $sformatf("ext_bound: model differs from the hand values on %s, %s", name,
+                                diff));
+    item.fixed = 1'b1;
+    item.expect_result(want, 0);
+    void'(bench.source.push(item));
+    while (bench.source.queue.size() > 4) bench.step(1);
+  endtask
+
+  // Headers of 63 to 248 bytes whose extraction stops at 64 bytes
+  task automatic test_ext_bound();
+    bytes_t      data;
+    prs_result_t want;
+    bit    [7:0] kinds      [] = '{8'h40, 8'h41, 8'h42, 8'h43, 8'h44, 8'h45, 8'h46, 8'h48, 8'h49,
+                                   8'h4A, 8'h4B, 8'h4C, 8'h4D, 8'h4E};
+    bound_graph();
+    bench.load();
+    bench.set_rates(20, 70, 70);
+    verbose = 1'b1;
+
+    // Lengths 63, 64 and 65 at a base where they fit
+    data = {};
+    bound_header(data, 8'h40, 63);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 128);
+    want = hand_result(32'h0000_0102, 3, 71);
+    hand_copy(want, data, 0, 16, 63);
+    hand_copy(want, data, 63, 0, 8);
+    send_hand(data, want, "len63");
+
+    data = {};
+    bound_header(data, 8'h41, 64);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 128);
+    want = hand_result(32'h0000_0104, 3, 72);
+    hand_copy(want, data, 0, 16, 64);
+    hand_copy(want, data, 64, 0, 8);
+    send_hand(data, want, "len64");
+
+    data = {};
+    bound_header(data, 8'h42, 65);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 128);
+    want = hand_result(32'h0000_0108, 3, 73);
+    hand_copy(want, data, 0, 16, 64);
+    hand_copy(want, data, 65, 0, 8);
+    send_hand(data, want, "len65");
+
+    // Lengths 64 and 65 against PHV byte 223
+    data = {};
+    bound_header(data, 8'h49, 64);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 128);
+    want = hand_result(32'h0000_1100, 3, 72);
+    hand_copy(want, data, 0, 160, 64);
+    hand_copy(want, data, 64, 0, 8);
+    send_hand(data, want, "len64_ends_at_223");
+
+    data = {};
+    bound_header(data, 8'h4A, 65);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 128);
+    want = hand_result(32'h0000_2100, 3, 73);
+    hand_copy(want, data, 0, 159, 64);
+    hand_copy(want, data, 65, 0, 8);
+    send_hand(data, want, "len65_ends_at_222");
+
+    data = {};
+    bound_header(data, 8'h48, 65);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 128);
+    want = hand_result(32'h0000_0900, 3, 73);
+    hand_copy(want, data, 0, 200, 24);
+    hand_copy(want, data, 65, 0, 8);
+    send_hand(data, want, "len65_past_223");
+
+    // Lengths from a header field
+    data = {};
+    bound_header(data, 8'h43, 120);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 200);
+    want = hand_result(32'h0000_0110, 3, 128);
+    hand_copy(want, data, 0, 32, 64);
+    hand_copy(want, data, 120, 0, 8);
+    send_hand(data, want, "len120");
+
+    data = {};
+    bound_header(data, 8'h4C, 120);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 200);
+    want = hand_result(32'h0000_8100, 3, 128);
+    hand_copy(want, data, 0, 64, 64);
+    hand_copy(want, data, 120, 0, 8);
+    send_hand(data, want, "len120_nibble");
+
+    data = {};
+    bound_header(data, 8'h4E, 100);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 160);
+    want = hand_result(32'h0002_0100, 3, 108);
+    hand_copy(want, data, 0, 8, 64);
+    hand_copy(want, data, 100, 0, 8);
+    send_hand(data, want, "len100_low_nibble");
+
+    data = {};
+    bound_header(data, 8'h4B, 96);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 160);
+    want = hand_result(32'h0000_4100, 3, 104);
+    hand_copy(want, data, 0, 120, 64);
+    hand_copy(want, data, 96, 0, 8);
+    send_hand(data, want, "len96_constant");
+
+    data = {};
+    bound_header(data, 8'h44, 104);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 180);
+    want = hand_result(32'h0000_0120, 3, 112);
+    hand_copy(want, data, 0, 180, 44);
+    hand_copy(want, data, 104, 0, 8);
+    send_hand(data, want, "len104_past_223");
+
+    data = {};
+    bound_header(data, 8'h43, 248);
+    bound_header(data, 8'hD1, 0);
+    pad(data, 256);
+    want = hand_result(32'h0000_0210, 4, 248);
+    hand_copy(want, data, 0, 32, 64);
+    send_hand(data, want, "len248");
+
+    // Bytes from EXT_BASE + 64 on keep the earlier header's
+    data = {};
+    bound_header(data, 8'h45, 40);
+    bound_header(data, 8'h46, 120);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 220);
+    want = hand_result(32'h0000_01C0, 3, 168);
+    hand_copy(want, data, 4, 104, 36);
+    hand_copy(want, data, 40, 40, 64);
+    hand_copy(want, data, 160, 0, 8);
+    send_hand(data, want, "keeps_earlier");
+
+    data = {};
+    bound_header(data, 8'h43, 72);
+    bound_header(data, 8'h44, 104);
+    bound_header(data, 8'hD0, 8);
+    pad(data, 240);
+    want = hand_result(32'h0000_0130, 3, 184);
+    hand_copy(want, data, 0, 32, 64);
+    hand_copy(want, data, 72, 180, 44);
+    hand_copy(want, data, 176, 0, 8);
+    send_hand(data, want, "two_long");
+
+    // SHORT and WINDOW count the whole length
+    data = {};
+    bound_header(data, 8'h43, 120);
+    bound_header(data, 8'hD0, 8);
+    want = hand_result(32'h0000_0110, 3, 128);
+    hand_copy(want, data, 0, 32, 64);
+    hand_copy(want, data, 120, 0, 8);
+    send_hand(data, want, "len120_ends_at_packet_end");
+    while (data.size() > 100) void'(data.pop_back());
+    send_hand(data, hand_result(0, 0, 0, 6'h08), "len120_short");
+
+    data = {};
+    bound_header(data, 8'h45, 60);
+    bound_header(data, 8'h43, 200);
+    pad(data, 300);
+    want = hand_result(32'h0000_0040, 0, 60, 6'h04);
+    hand_copy(want, data, 0, 100, 60);
+    send_hand(data, want, "len200_window");
+    bench.drain();
+
+    // An L4 header longer than 64 bytes, its sum over the whole header
+    for (int length = 72; length <= 248; length += 88) begin
+      data = {};
+      bound_header(data, 8'h47, length);
+      pad(data, 256);
+      intend(data, 0, length, $sformatf("l4_len%0d", length));
+    end
+    data = {};
+    bound_header(data, 8'h45, 8);
+    bound_header(data, 8'h47, 136);
+    pad(data, 200);
+    intend(data, 0, 144, "l4_len136_after_short");
+
+    // Random stacks of short and long headers
+    verbose = 1'b0;
+    for (int i = 0; i < 80; i++) begin
+      int unsigned headers = urange(1, 4);
+      data = {};
+      for (int h = 0; h < headers && data.size() < 160; h++) begin
+        bit [7:0] kind = kinds[urange(0, kinds.size() - 1)];
+        int unsigned length;
+        case (kind)
+          8'h43, 8'h44, 8'h46, 8'h4D: length = 8 * urange(1, chance(70) ? 16 : 30);
+          8'h45: length = 4 * urange(1, 15);
+          8'h4C: length = 60 + 4 * urange(0, 15);
+          8'h4E: length = 40 + 4 * urange(0, 15);
+          default: length = bound_constant(kind);
+        endcase
+        bound_header(data, kind, length);
+      end
+      case (urange(0, 2))
+        0: bound_header(data, 8'hD0, 8);
+        1: bound_header(data, 8'hD1, 0);
+        default: bound_header(data, 8'h47, 8 * urange(1, 12));
+      endcase
+      pad(data, chance(15) ? urange(1, data.size()) : data.size() + urange(0, 120));
+      void'(bench.source.send(make_packet(data, 0, $sformatf("stack%0d", i))));
+      while (bench.source.queue.size() > 4) bench.step(1);
+    end
+    bench.drain();
+    bench.check_idle();
+    bench.check_counters();
+  endtask
+
   // Upstream errors inside and after the window
   task automatic test_upstream();
     bytes_t    data;
@@ -1495,6 +1803,7 @@ module tb_parser;
       "lookahead": test_lookahead();
       "overlap": test_overlap();
       "phv223": test_phv223();
+      "ext_bound": test_ext_bound();
       "upstream": test_upstream();
       "burst": test_burst();
       "wire_pace": test_wire_pace();
