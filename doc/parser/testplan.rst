@@ -79,8 +79,9 @@ Unit tests
    * - ``extract``
      - ``gdp_prs_extract`` against headers applied in order onto a zero PHV,
        for X and Y packets, with corners such as overlaps within and across
-       the two lane steps, rotation that wraps, headers past PHV byte 223
-       and a stall while the PHV waits
+       the two lane steps, headers that start in the window below their PHV
+       base, every start-to-base distance, headers over 64 bytes, headers
+       past PHV byte 223 and a stall while the PHV waits
      - 1
    * - ``ingress``
      - ``gdp_prs_ingress`` against the window, length, longer flag, UPSTREAM

@@ -177,7 +177,7 @@ module tb_extract;
       if (hdr.en && hdr.len != 0 && hdr.base >= PHV_BYTES) tally["base_224_up"]++;
       if (hdr.en && hdr.base < PHV_BYTES && stop > PHV_BYTES) tally["past_223"]++;
       if (hdr.en && stop == PHV_BYTES) tally["ends_at_223"]++;
-      if (hdr.en && hdr.len != 0 && hdr.start < hdr.base) tally["rotate_wrap"]++;
+      if (hdr.en && hdr.len != 0 && hdr.start < hdr.base) tally["start_below_base"]++;
       if (hdr.en && int'(hdr.len) > EXT_BYTES && stop < PHV_BYTES) tally["longer_than_64"]++;
       for (int later = index + 1; later < MAX_LOOKUPS; later++) begin
         if ((footprint(hdr) & footprint(hdrs[later])) != '0) begin
@@ -259,13 +259,13 @@ module tb_extract;
     hdrs[7] = make_hdr(1, 0, 0, 0);
     add_case("past_223", counting, hdrs);
 
-    // Rotations forwards and backwards
+    // Headers moved up and down the PHV
     hdrs = '0;
     hdrs[0] = make_hdr(1, 200, 55, 0);
     hdrs[1] = make_hdr(1, 0, 50, 200);
     hdrs[5] = make_hdr(1, 1, 100, 0);
     hdrs[9] = make_hdr(1, 0, 100, 101);
-    add_case("rotate", counting, hdrs);
+    add_case("shift", counting, hdrs);
 
     // Disabled headers over enabled ones write nothing
     hdrs = '0;
@@ -311,7 +311,7 @@ module tb_extract;
     // Nothing to extract
     add_case("no_headers", random_window(), '0);
 
-    // Every rotation in every lane and step, one header per lane and a PHV field each
+    // Every distance from start to base in every lane and step, one header per lane
     for (int sweep = 0; sweep < WIN_BYTES; sweep++) begin
       for (int index = 0; index < MAX_LOOKUPS; index++) begin
         int base = 22 * index;
@@ -319,7 +319,7 @@ module tb_extract;
         int len = (WIN_BYTES - 1 - start < 20) ? WIN_BYTES - 1 - start : 20;
         hdrs[index] = make_hdr(1, start, len, base);
       end
-      add_case("rotate_sweep", counting, hdrs);
+      add_case("shift_sweep", counting, hdrs);
     end
   endfunction
 
@@ -456,7 +456,7 @@ module tb_extract;
         "base_224_up",
         "past_223",
         "ends_at_223",
-        "rotate_wrap",
+        "start_below_base",
         "longer_than_64",
         "overlap_in_step",
         "overlap_across_steps",
