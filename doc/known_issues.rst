@@ -4,7 +4,7 @@ Known issues
 Every test in ``make test`` and every proof in ``make formal`` passes, and no
 test or proof is listed here as a known failure. The items below are targets
 not yet met or measured, checks that are not complete, and weaknesses found by
-reading or by the gate-level checks. The first two are release checks.
+reading or by the gate-level checks. The first is a release check.
 
 .. list-table::
    :header-rows: 1
@@ -16,19 +16,11 @@ reading or by the gate-level checks. The first two are release checks.
    * - No routed layout of the crossbar
      - 54,014 violations after the first detailed routing pass at ``lanes4``
        (``make pnr``)
-     - The last runs were stopped to leave the memory to the packet
-       pipeline's routing, so no violation report was binned and the cause is
-       not known. Layout in the design gives the attempts
-   * - Four units not laid out against the clock uncertainty
-     - Merger, decoder, tables and updater, routed against the SDC before it
-       (``make pnr``)
-     - Their routed databases were not kept, so ``make pnr-sta`` cannot time
-       them again, and the new run of the merger was stopped
-   * - CI time on an idle machine
-     - Not measured. The aim is 30 minutes, and the last run took 42 minutes
-       to the end of its proofs (``.ci/run``)
-     - That run shared the machine with a detailed routing, and its planted
-       faults had not finished
+     - No run has gone past that pass, and no violation report has been
+       binned, so the cause is not known. A run at ``lanes4`` takes about
+       15 GB and over an hour for its first pass, and the machine's layout
+       time went to the other six units first. Layout in the design gives the
+       attempts
    * - ``merger_data`` is bounded
      - Depth 7 (``make formal``)
      - A k-induction at depth 2 with the ``merger_count`` lemmas did not

@@ -200,10 +200,68 @@ first cycle 8, and the register file clears the busy bit at the end of it.
 Layout
 ------
 
-The stage has not been laid out, and ``make pnr`` has no configuration for its
-units. ``make synth BLOCK=ma`` times the netlist before placement with ideal
-clocks and no wires, and its report names the paths below, each with its worst
-setup slack at the slow corner.
+``make synth BLOCK=ma`` gives 135,412 cells, too many to lay out at once, so
+``make pnr BLOCK=ma UNIT=<unit>`` takes one unit at a time through the stock
+flow, as the deparser's layouts do. Every unit runs from ``syn/pnr/config.mk``
+and ``syn/pnr/ma_constraint.sdc`` at 3.125 ns, WC for setup and BC for hold,
+with the ``fakeregfile_128x64`` and ``fakeregfile_32x46`` tiles placed as
+macros with a halo of 2 um. The SDC gives every port of a unit its own minimum
+and maximum delay from what drives or loads it in the stage, and charges the
+80 ps setup and 20 ps hold uncertainty at the capturing flop. Its clock tree
+delays are estimates taken from the deparser's units of similar size. For the
+stateful ALUs the report of ``make pnr`` also gives the forwarded update loop
+and the array read into the update, and it fails if either is missing.
+
+``make pnr-sta BLOCK=ma UNIT=<unit> PNR_STAGE=floorplan`` times a unit's
+floorplan against the same SDC with ideal clocks and no reset paths, and
+judges setup only. Each unit was synthesized alone through the layout
+configuration and timed this way:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 20 30
+
+   * - Unit
+     - Cells
+     - Setup slack WC at the floorplan (ps)
+     - Layout
+   * - ``gdp_ma_match``, 12 tiles
+     - 11,262
+     - 131.0
+     - not run
+   * - ``gdp_ma_salu``, 8 tiles
+     - 14,512
+     - 111.6
+     - not run
+   * - ``gdp_ma_action``, 10 tiles
+     - 41,018
+     - 82.3
+     - not run
+   * - ``gdp_ma_ingress``
+     - 29,004
+     - 295.6
+     - not run
+   * - ``gdp_ma_key``
+     - 15,370
+     - 422.8
+     - not run
+   * - ``gdp_ma_out``
+     - 9,855
+     - 392.3
+     - met: 13,620 cells, 1,934 um2, 85.1 ps setup at WC, 2.7 ps hold at
+       BC, no DRC violation, 35 minutes at 5.6 GB
+   * - ``gdp_ma_apb_regs``
+     - 12,169
+     - 153.3
+     - not run
+
+The output buffer's worst routed path is its PHV input from the action unit,
+against the 2,250 ps budget of that input. Its clock tree came out at about
+288 ps against the 350 ps that the SDC assumes.
+
+``make synth BLOCK=ma`` times the whole netlist before placement with ideal
+clocks and no wires, and its report names the paths below, each with its
+worst setup slack at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -220,7 +278,7 @@ setup slack at the slow corner.
      - 1,818
    * - Key container selects
      - ``u_ingress`` skid read pointer
-     - 2,343
+     - 2,355
    * - Action source A selects
      - ``u_action`` action RAM read flag
      - 2,228
@@ -240,7 +298,8 @@ setup slack at the slow corner.
 ``make synth BLOCK=ma`` gives the area of each unit against its row in the
 plan. The rows add up to 20,100 um2, and with a margin of 3,900 um2 they make
 the target of 24,000 um2. A ``fakeregfile_128x64`` tile is 275 um2 in its
-Liberty file, so the 20 tiles of the ways and arrays take 5,504 um2.
+Liberty file (275.19 um2), so the 20 tiles of the ways and arrays take
+5,504 um2.
 
 .. list-table::
    :header-rows: 1
@@ -253,7 +312,7 @@ Liberty file, so the 20 tiles of the ways and arrays take 5,504 um2.
      - 4,535
      - 4,300
    * - Key and hashes (``gdp_ma_key``)
-     - 1,849
+     - 1,787
      - 1,300
    * - Match, with its 12 tiles (``gdp_ma_match``, 1,170 of logic and the
        valid bits)
@@ -275,5 +334,44 @@ Liberty file, so the 20 tiles of the ways and arrays take 5,504 um2.
 Gate-level checks
 -----------------
 
-No gate-level check has run on the stage's netlist, because ``make gls`` has
-no setting for the stage yet.
+``make gls BLOCK=ma`` checks the netlist of ``make synth BLOCK=ma`` with the
+project's model of ``fakeregfile_128x64`` (``dv/gls``), which reads one cycle
+after the address, as its Liberty file times it, and goes unknown after a
+cycle without a read and on a read of the row being written. In Icarus it
+runs three checks from unknown state. In Verilator it then runs the stage's
+known-answer tests on the netlist, without the bound assertions and cover
+points, which reach inside the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Check (``GLS_CHECKS``)
+     - What it does
+     - Result
+   * - ``regfile``
+     - The netlist's way, array and action table wrappers on the macro
+       models against a memory, 3,000 random cycles each
+     - 8,272 of 8,272
+   * - ``reset``
+     - Four cycles of reset from X and 600 after it, with every control
+       output known in every cycle, and APB reads of ID in the first cycle,
+       STATUS, an unmapped address (PSLVERR) and STATUS after the sweep
+     - 4,234 of 4,234, also with ``+DATA_X``
+   * - ``traffic``
+     - Bank 1 set up over APB (two rows, two actions, READBACK) and swapped
+       in, then two hits, a hit in both ways, three misses, a PHV with the
+       error flag, a gateway bypass and a hit on an invalid action, with the
+       output held off for 40 cycles, and array words read, written and used
+       again, with counters, ERR_STATUS and latency checked against values
+       worked out from the specification
+     - 112 of 112, no unknown output in 1,047 checked cycles
+   * - ``top``
+     - ``flow_counter``, ``counter64``, ``count_min``, ``bloom``, ``max`` and
+       ``routing``, seed 1 (``hash`` runs with ``GLS_TESTS=hash``)
+     - every check passed
+
+The Icarus checks ran on the netlist of the current RTL. The ``top`` check ran
+on the netlist before the container map moved into ``gdp_ma_pkg``, and took
+about 50 minutes and 3.6 GB, most of it the C++ compile. Neither kind of run
+models delays, so they check function and reset, not timing.

@@ -23,26 +23,37 @@ are not complete, and weaknesses found by reading or by a test.
        and the L4 header in 32-bit containers (Route graph in Gerlach-DPRS
        testbench)
    * - Units over their plan rows
-     - Ingress 4,535 um2 (row 4,300), key 1,849 (1,300), match 4,540
+     - Ingress 4,535 um2 (row 4,300), key 1,787 (1,300), match 4,540
        (4,000), action 5,055 (3,800), output buffer 1,555 (1,200), register
        file 1,390 (1,000) (``make synth BLOCK=ma``)
-     - The block meets its target at 22,614 um2, within the margin and with
+     - The block meets its target at 22,552 um2, within the margin and with
        the stateful ALUs under their row
-   * - No layout
-     - No routed timing, hold or DRC figure (``make pnr``)
-     - ``make pnr`` has no configuration for the stage's units
-   * - No gate-level check
-     - Not run (``make gls``)
-     - ``make gls`` has no setting for the stage
-   * - Container numbering written three times
-     - 3 places
-     - The key unit, the action unit and the stateful ALUs each lay out the 96
-       containers with their own code (a 128-entry table in the key and action
-       units, three groups of 32 in the stateful ALUs). All three follow the
-       specification and are tested, but a change must be made in all three
-   * - Two planted faults waived without a formal proof
-     - M18, M19 (``make mutants BLOCK=ma``)
+   * - Six of the seven units not laid out
+     - Only ``gdp_ma_out`` has passed ``make pnr BLOCK=ma``
+     - The other units wait for the machine, whose layouts ran the
+       deparser's units first. ``gdp_ma_action`` is 41,018 cells alone, over the 40,000 that one
+       layout takes here, and has no reduced size
+   * - Clock tree delays of the layout SDC are estimates
+     - 350 ps assumed for ``gdp_ma_out``, about 288 ps after its CTS
+       (``make pnr BLOCK=ma UNIT=gdp_ma_out``)
+     - They were taken from the deparser's units, and only the output
+       buffer has been through CTS
+   * - Gate-level top-level run leaves out ``hash`` and ran on the earlier
+       netlist
+     - Six known-answer tests, seed 1 (``make gls BLOCK=ma``)
+     - ``hash`` takes about 110,000 cycles, about 2 hours at 16 cycles a
+       second on the netlist. The top part ran before the container map
+       moved into the package, and the Icarus parts on the current netlist.
+       SWAP under traffic, DRAIN, CLEAR and a reset in mid-traffic are not
+       run at gate level
+   * - One planted fault waived without a formal proof
+     - M18 (``make mutants BLOCK=ma``)
      - M18 is waived by an argument from the RTL (the reset value of the
-       readback valid register never reaches a register or a port), and M19
-       because two elaborated netlists were identical apart from source
-       attributes, as an eqy run did not finish in 10 minutes
+       readback valid register never reaches a register or a port). M19 left
+       the table when its line moved out of ``gdp_ma_action.sv`` into
+       ``gdp_ma_pkg.sv``
+   * - ``ingress_cover`` runs on yices
+     - 1 cover of 7 tasks (``make formal BLOCK=ma``)
+     - Yices 2.7.0 once answered sat to an unsat query of the deparser's
+       merger harness, so a cover it reaches is weaker evidence than one
+       reached by bitwuzla

@@ -308,7 +308,7 @@ setup slack, with ideal clocks and no wire load.
 
 ``make synth BLOCK=parser`` gives the area of each unit against its row in the
 plan. The plan's rows and a margin of 3,100 um2 add up to the block's target
-of 45,000 um2, which the block misses.
+of 45,000 um2, which the block misses at 58,215 um2.
 
 .. list-table::
    :header-rows: 1
@@ -318,16 +318,16 @@ of 45,000 um2, which the block misses.
      - Area (um2)
      - Plan row (um2)
    * - ``gdp_prs_extract``, five lanes, its window and the PHV register
-     - 28,626
+     - 20,704
      - 10,500
    * - ``gdp_prs_stage``, five, with two window copies each
-     - 16,172
+     - 16,167
      - 14,500
    * - ``gdp_prs_tcam``, 64 entries and five lookup ports
      - 13,422
      - 10,500
    * - ``gdp_prs_csum``
-     - 3,249
+     - 3,265
      - 2,000
    * - ``gdp_prs_ingress``, two window buffers
      - 2,781
@@ -338,6 +338,13 @@ of 45,000 um2, which the block misses.
    * - ``gdp_prs_apb_regs``
      - 316
      - 1,200
+
+Extraction has had two area attempts. The first built the lanes as 256-byte
+rotators in four-way levels and measured 28,626 um2 for extraction and
+66,125 um2 for the block. The second, the 64-byte funnel and placement
+described under Extraction, measured 20,704 um2 and 58,215 um2. The five lanes
+still select 64 bytes out of a 256-byte window and place them anywhere in 224
+bytes, so the lane structure, not its coding, sets the rest of the miss.
 
 Gate-level checks
 -----------------

@@ -12,11 +12,11 @@ not complete, and weaknesses found by reading or by a test.
      - Figure
      - Reason
    * - Cell area misses its target
-     - 66,125 um2 against 45,000 um2, with extraction at 28,626 um2 against
-       its row of 10,500 um2 (``make synth BLOCK=parser``)
-     - The five extraction lanes hold about 76,000 two-input muxes, which the
-       flow maps to about two cells each (0.24 um2 against 0.131 um2 for one
-       AO22), so the rotators alone need about 18,000 um2
+     - 58,215 um2 against 45,000 um2 after two attempts, with extraction at
+       20,704 um2 against its row of 10,500 um2 (``make synth BLOCK=parser``)
+     - Five lanes each select 64 bytes out of a 256-byte window and place
+       them anywhere in the 224-byte PHV. Area by unit in the parser design
+       gives both attempts
    * - No layout
      - No routed timing, hold or DRC figure (``make pnr``)
      - ``make pnr`` has no configuration for the parser's units yet
@@ -38,4 +38,15 @@ not complete, and weaknesses found by reading or by a test.
        takes its own program (1 to 11) and each IPv6 extension length its own
        bitmap bit (8 to 64 bytes in bits 9 to 15 and 22), at one more lookup.
        A parsed header longer than the deparser's 192 emitted bytes cannot
-       pass byte for byte
+       pass byte for byte, and an IPv6 extension header over 64 bytes sets
+       its instance bit with no length bit, so no program emits it whole
+   * - No planted fault on the funnel and placement lines
+     - 0 of 30 rows (``make mutants BLOCK=parser``)
+     - No extraction row lost its line when the lanes changed, so no row was
+       drawn again, and the table's extraction rows sit on the mask and
+       state logic
+   * - No cover point for a header over 64 bytes
+     - none in ``prs_coverage.sv`` (``make coverage BLOCK=parser``)
+     - ``ext_bound``, ``kat`` with ``@ext_bound`` and the extraction
+       testbench's ``longer_than_64`` corner run such headers, but the
+       top-level cover points do not count them

@@ -55,9 +55,8 @@ Features:
   and a bank swap between packets.
 
 Release 1.0 of the deparser reads 0x4744_0100 in its ID register (block code
-0x4744, version 1.0). Two release checks of `make pnr` are not met for it. The
-crossbar has no routed layout, and four units have not been laid out again
-since the clock uncertainty was added.
+0x4744, version 1.0). One release check of `make pnr` is not met for it: the
+crossbar has no routed layout.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -71,7 +70,7 @@ since the clock uncertainty was added.
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage BLOCK=deparser` |
 | Proofs and covers | pass, each with its depth | 15 of 15, all unbounded but `merger_data` (bounded, depth 7) | `make formal BLOCK=deparser` |
 | Planted faults | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants BLOCK=deparser` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | framer and packet pipeline met against the current constraints, four units met before the clock uncertainty, crossbar not routed | `make pnr UNIT=<unit>` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | six of seven units met against the current constraints, crossbar not routed | `make pnr UNIT=<unit>` |
 | Gate-level checks | pass | reset, traffic and top-level parts pass on the current netlist | `make gls` |
 
 Timing before placement uses ideal clocks, no wire load and no reset paths,
@@ -92,7 +91,7 @@ Every packet is forwarded unchanged to the packet buffer.
                 gdp_prs_stage x5: two packets each, two lookups per packet  <--> gdp_prs_tcam
                   |  key bytes, length, position, bitmap, marks, headers        (64 entries,
                   v                                                             5 lookup ports)
-                gdp_prs_extract: 5 rotate-and-mask lanes, PHV register
+                gdp_prs_extract: 5 funnel-and-place lanes, PHV register
                   |                        gdp_prs_csum: C, m, ODD
                   v                          |
                 gdp_prs_out: 2-entry PHV and metadata buffer <-------+--------> PHV out
@@ -116,14 +115,14 @@ Features:
 | Latency, last window beat to PHV valid, idle block | fixed, at most 28 cycles | 27 cycles for both turns | `make test` (`parser/top/latency`) |
 | Input stalls at 100GbE wire pacing, 64 to 9,216 bytes | none | none in 238 frames at the top, and none for every length from 64 to 300 bytes and 9,216 bytes at the ingress | `make test` (`parser/top/wire_pace`, `parser/unit/ingress`) |
 | Single-beat burst | one every two cycles | six in consecutive cycles while the buffers fill, then one every two cycles | `make test` (`parser/top/burst`) |
-| Parser tests | pass | 49 runs (40 top-level, 9 unit) | `make test BLOCK=parser` |
-| Joined parser and deparser tests | pass | 11 runs, and the 32-beat full-rate run fails as listed | `make test BLOCK=joined` |
-| Cell area | under 45,000 um2 | 66,125 um2, misses | `make synth BLOCK=parser` |
-| Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,000 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,423 ps register to register | `make synth BLOCK=parser` |
-| Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,594 ps arrival, 1,423 ps slack | `make synth BLOCK=parser` |
+| Parser tests | pass | 52 runs (43 top-level, 9 unit) | `make test BLOCK=parser` |
+| Joined tests, parser, stage and deparser | pass | 16 runs pass, and the 32-beat full-rate run fails as listed | `make test BLOCK=joined` |
+| Cell area | under 45,000 um2 | 58,215 um2, misses after two attempts | `make synth BLOCK=parser` |
+| Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,000 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,431 ps register to register | `make synth BLOCK=parser` |
+| Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,586 ps arrival, 1,431 ps slack | `make synth BLOCK=parser` |
 | Lookup resolve cycle, TCAM port register to the stage state | within the cycle | 1,540 ps arrival, 1,475 ps slack | `make synth BLOCK=parser` |
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth BLOCK=parser` |
-| RTL lines and branches hit | 90 % each | 731 of 731 lines, 247 of 247 branches, 3 constant functions and 1 constant branch excluded | `make coverage BLOCK=parser` |
+| RTL lines and branches hit | 90 % each | 735 of 735 lines, 258 of 258 branches, 4 constant functions and 1 constant branch excluded | `make coverage BLOCK=parser` |
 | Cover points of the test plan | every bin hit | 24 of 24 points, every bin | `make coverage BLOCK=parser` |
 | Proofs and covers | pass, each with its depth | 11 of 11: the output buffer and the ingress packet path in order, unchanged and unduplicated (k-induction depth 3), a beat leaving within 5 ready cycles (pdr), the COMMIT and READBACK waits (pdr), STATUS.DRAIN set exactly while a packet of the old generation is in the capture or the stages (pdr, with the window data and the TCAM results left free), no input-to-output path but the reset (structural), and four covers | `make formal BLOCK=parser` |
 | Planted faults | 30, at most 2 waived | 29 killed, 1 waived as equivalent, 6 rows drawn again after area changes removed their lines | `make mutants BLOCK=parser` |
@@ -176,15 +175,15 @@ Features:
 | Throughput, output always ready | one PHV every two cycles | 400 PHVs at 1.997 cycles each in, 2.000 out | `make test` (`ma/top/throughput`) |
 | Input stalls at 100GbE wire pacing with register accesses running | none | none in 600 frames of 64 bytes (34 accesses), 600 frames of 64 to 9,216 bytes (1,271 accesses) and 60 frames of 9,216 bytes (481 accesses) | `make test` (`ma/top/wire_pace`) |
 | Stage tests | pass | 58 runs (45 top-level, 13 unit) | `make test BLOCK=ma` |
-| Cell area, the RAM tiles included | under 24,000 um2 | 22,614 um2 | `make synth BLOCK=ma` |
+| Cell area, the RAM tiles included | under 24,000 um2 | 22,552 um2 | `make synth BLOCK=ma` |
 | Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,076 ps (an APB input into the action staging registers against its 40 % input budget), 1,513 ps register to register | `make synth BLOCK=ma` |
 | Paths from an input port to an output port | only the reset gating of the three handshakes | none other | `make synth BLOCK=ma` |
-| RTL lines and branches hit | 90 % each | 693 of 693 lines, 325 of 325 branches, 5 constant functions and 1 unreachable default arm excluded | `make coverage BLOCK=ma` |
+| RTL lines and branches hit | 90 % each | 681 of 681 lines, 325 of 325 branches, 1 constant function and 1 unreachable default arm excluded | `make coverage BLOCK=ma` |
 | Cover points of the test plan | every bin hit | 35 of 35 points, every bin | `make coverage BLOCK=ma` |
 | Proofs and covers | pass, each with its depth | 7 of 7: `salu_slots` (k-induction depth 4), `salu_idle` (bounded, depth 14), `out_buffer` (k-induction depth 3), `ingress` (pdr, PHV data cut to a one-bit tag), and `salu_cover`, `out_cover` and `ingress_cover` (depths 14, 10 and 72) | `make formal BLOCK=ma` |
-| Planted faults | 30, at most 2 waived | 28 killed, 2 waived (M18, M19) | `make mutants BLOCK=ma` |
-| Layout | every net routed, no DRC violation, no negative slack at WC and BC | not laid out | `make pnr`, no configuration yet |
-| Gate-level checks | pass | not run | `make gls`, no setting yet |
+| Planted faults | 30, at most 2 waived | 29 killed, 1 waived (M18) | `make mutants BLOCK=ma` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | `gdp_ma_out` met (85.1 ps setup at WC, 2.7 ps hold at BC, no DRC violation), the other six units not laid out | `make pnr BLOCK=ma UNIT=<unit>` |
+| Gate-level checks | pass | RAM wrappers 8,272 checks, reset from X 4,234 and traffic from X 112, with no unknown control output, on the current netlist; six known-answer tests on the netlist before the shared container map | `make gls BLOCK=ma` |
 
 Area by unit and the named paths before placement are given under Layout in
 Gerlach-DPRS match-action stage design. What each proof checks is in
@@ -236,13 +235,26 @@ with `python3 dv/mutants/mutants.py run --block deparser --only M02 M29`.
 
 ## CI
 
-`.ci/run` installs tshark and scapy, runs `make lint` and `make elab`, starts
-`make formal` in the background and then runs `make test COVERAGE=1`, `make
-coverage-report` and `make mutants`. Each test runs once, and a test that
-fails ends the run before the coverage figures are read. `make pnr` and `make
-gls` stay outside CI. CI aims at 30 minutes on an 8-core machine.
+`.ci/run` installs tshark, ccache and scapy, starts `make formal` in the
+background, runs `make lint` and `make elab` side by side, then `make test
+COVERAGE=1` and `make coverage-report`, waits for the proofs and runs `make
+mutants`. It sizes its jobs from `nproc` (a quarter of the cores for the
+proofs, the rest for the tests, all of them for the planted faults) and prints
+each phase's wall time. CI aims at 30 minutes on an 8-core machine. Each test runs once, and a test that fails ends the
+run before the coverage figures are read. `make pnr` and `make gls` stay
+outside CI.
+
+`make test` builds every testbench of the chosen blocks on one make, the
+longest first, and runs every test on one pool of `JOBS`. The register file
+testbenches of the deparser and the parser, the decoder testbench and the
+stage's top-level testbench are compiled without C++ optimization, because
+their tests run in seconds. Where ccache is installed, the C++ objects are
+cached in `build/ccache`. `make mutants` runs the three tables on one pool,
+the longest rows first, and builds the first row of each testbench before its
+others, so that later rows compile only the C++ files that their planted line
+changes.
 
 | Run of `.ci/run` | Conditions | Time | Result |
 |---|---|---|---|
-| Fresh clone, empty HOME | beside a detailed routing of 17 GB on four threads, started with `BIN_JOBS=2 JOBS=3` | 42 minutes to the end of the proofs | lint, elab, every test (29 deparser, 49 parser, 58 stage and 16 joined runs, with the one listed expected failure), the coverage figures of the three blocks and the 33 proofs passed, and the planted faults had not finished |
-| Idle 8-core machine | nothing beside it | not measured | |
+| Fresh clone, empty HOME, cold compiler cache | 8 cores, beside a detailed routing on two threads and a synthesis on one | 862 s: lint and elab 12 s, tests with the proofs beside them 350 s, planted faults 495 s | passed: lint and elab of the three blocks, 155 test runs and the one listed expected failure (29 deparser, 52 parser, 58 stage, 17 joined), the coverage figures of the three blocks, 33 proofs, and 90 planted faults (88 killed, 2 waived) |
+| 2-core machine | | not measured | |
