@@ -8,9 +8,9 @@ set clk_port [get_ports i_clk]
 create_clock -name core_clock -period $clk_period $clk_port
 
 # Clock tree delay of each unit at WC
-# No unit of the stage has been through CTS yet, so each figure is the measured tree of the
-# deparser unit with the nearest count of gated flops and tiles. A neighbour's flop is taken
-# to be clocked with this unit's own figure, as in the deparser.
+# Each figure is the measured tree of the deparser unit with the nearest count of gated flops
+# and tiles. Only the output buffer has been through CTS, at about 288 ps. A neighbour's flop
+# is taken to be clocked with this unit's own figure, as in the deparser.
 set tree_latency [dict get {
   gdp_ma_ingress 480
   gdp_ma_key 300
