@@ -2,4 +2,3 @@
 
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.55
-
