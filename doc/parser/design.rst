@@ -382,7 +382,8 @@ cell, in the same parts as the deparser's checks:
 
 Icarus 13 cannot compile the reference model, so the traffic part's expected
 values are written into its testbench. The model gives the same values under
-Verilator. The two Icarus parts take about 10 minutes and up to 6 GB.
+Verilator. The two Icarus parts take about 10 minutes and up to 6 GB. The
+results below are from the netlist with the funnel-and-place lanes.
 
 .. list-table::
    :header-rows: 1

@@ -127,7 +127,7 @@ Features:
 | Proofs and covers | pass, each with its depth | 11 of 11: the output buffer and the ingress packet path in order, unchanged and unduplicated (k-induction depth 3), a beat leaving within 5 ready cycles (pdr), the COMMIT and READBACK waits (pdr), STATUS.DRAIN set exactly while a packet of the old generation is in the capture or the stages (pdr, with the window data and the TCAM results left free), no input-to-output path but the reset (structural), and four covers | `make formal BLOCK=parser` |
 | Planted faults | 30, at most 2 waived | 29 killed, 1 waived as equivalent, 6 rows drawn again after area changes removed their lines | `make mutants BLOCK=parser` |
 | Layout | every net routed, no DRC violation, no negative slack at WC and BC | not laid out | `make pnr`, no configuration yet |
-| Gate-level checks | pass | reset and traffic parts pass, top-level part not run | `make gls BLOCK=parser` |
+| Gate-level checks | pass | reset from X (595 checks) and traffic from X (52) pass on the current netlist, top-level part not run | `make gls BLOCK=parser` |
 
 Area by unit and the gate-level checks are given under Layout and Gate-level
 checks in Gerlach-DPRS parser design notes.
