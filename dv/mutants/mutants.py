@@ -134,7 +134,7 @@ def draw(options):
     control, data = [], []
     for path in options.files:
         for number, text in candidate_lines(os.path.join(ROOT, path)):
-            if (path, text) in taken:
+            if (path, text.strip()) in taken:
                 continue
             key = "%s:%d" % (path, number)
             (control if CONTROL_WORDS.search(text) else data).append(key)
