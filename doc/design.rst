@@ -322,11 +322,11 @@ and no negative setup slack at WC or hold slack at BC.
      - 868.7 / 341.3
      - 0
    * - ``gdp_pnr_tables``, 16 tiles as macros
-     - without the uncertainty
-     - 13,796
-     - 3,482
-     - 38.1
-     - 3.5
+     - current
+     - 15,044
+     - 3,576
+     - 36.4
+     - 4.0
      - no clock gate
      - 0
    * - ``gdp_field_updater``, ``ip4sums0``
@@ -351,20 +351,22 @@ The worst setup path of each unit ends at a port, against the budget that the
 SDC gives it (the framer's ``o_beat_ready``, the merger's ``o_hdr_ready``, the
 decoder's ``o_emitted_p2``, the program word ``o_prog`` of the tables).
 
-The framer, the packet pipeline, the merger, the decoder and the updater ran
-on the current RTL and SDC. The tables ran on the RTL before the width names
-and the concurrent invariant checks and against the SDC before the clock
-uncertainty, and the crossbar on the RTL before the width names. Yosys
+Every routed unit ran on the current RTL and SDC, and the crossbar on the RTL
+before the width names. The decoder and the tables ran with the hold repair
+margin of 10 ps that ``syn/pnr/config.mk`` now sets, and the other units
+before it. Yosys
 equivalence checks (``equiv_make``, ``equiv_simple`` and ``equiv_induct``),
 which no make target runs, proved the layout parameters and the width names
 equal to the RTL before them, with 27,390 of 27,390 and 115,151 of 115,151
 cells proven.
 
-The decoder's first run against the current SDC ended 0.8 ps short of hold
-at BC, on a flop-to-flop shift of the slot map whose clock leaves differ by
-23 ps. The flow repairs hold before detailed routing, and the routed wires
-moved that path after the repair. ``syn/pnr/gdp_valid_decoder.mk`` therefore
-repairs hold to 10 ps, and the second run met with 8.1 ps.
+The first runs of the decoder and the tables against the current SDC ended
+short of hold at BC, the decoder by 0.8 ps on a flop-to-flop shift of the slot
+map whose clock leaves differ by 23 ps, and the tables by up to 4.7 ps on the
+write data of two tiles, whose hold time is 50 ps. The flow repairs hold
+before detailed routing, and the routed wires moved those paths after the
+repair. ``syn/pnr/config.mk`` therefore repairs hold to 10 ps, and the second
+runs met with 8.1 and 4.0 ps.
 
 Detailed routing
 ~~~~~~~~~~~~~~~~
@@ -399,6 +401,9 @@ were:
    * - ``gdp_field_updater``, ``ip4sums0``
      - 17,560, 6,536, 6,053, 406, 25, 3, 2, 2, none
      - 84 min, 12.4 GB
+   * - ``gdp_pnr_tables`` (second run)
+     - 4,196, 877, 734, 40, none
+     - 32 min, 6.1 GB
 
 ``make pnr-drc-bins`` binned the violations of its second pass by the cell
 master under each one and by its distance from the die edge and the nearest
