@@ -113,10 +113,8 @@ plan.
        after clock tree synthesis, at both corners. After routing they have
        848.3 ps of setup slack at WC and 319.1 ps of hold slack at BC in
        ``gdp_pkt_pipe`` (``make pnr UNIT=gdp_pkt_pipe``), and 461.1,
-       1,256.7, 948.6 and 902.0 ps of setup slack at WC in the framer,
-       merger, decoder and updater (``make pnr UNIT=<unit>``). The merger,
-       decoder and updater were routed before the clock uncertainty was
-       added. The crossbar has no routed layout, and after its global
+       1,183.7, 868.7 and 830.6 ps of setup slack at WC in the framer,
+       merger, decoder and updater (``make pnr UNIT=<unit>``). The crossbar has no routed layout, and after its global
        routing ``make pnr-sta PNR_STAGE=grt`` gives its gate enables
        1,351.7 ps of setup slack at WC and 247.3 ps of hold slack at BC, with
        estimated wires. Results under Layout in Gerlach-DPRS design gives
