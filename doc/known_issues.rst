@@ -21,6 +21,11 @@ reading or by the gate-level checks. The first is a release check.
        15 GB and over an hour for its first pass, and the machine's layout
        time went to the other six units first. Layout in the design gives the
        attempts
+   * - CI time not measured on an idle machine or on two cores
+     - 862 s on 8 cores beside a detailed routing on two threads and a
+       synthesis on one (``.ci/run``)
+     - The run shared the machine, so the idle time can only be lower. No
+       run was made on two cores, where CI's limit is 120 minutes
    * - ``merger_data`` is bounded
      - Depth 7 (``make formal``)
      - A k-induction at depth 2 with the ``merger_count`` lemmas did not
