@@ -228,11 +228,13 @@ configuration and timed this way:
    * - ``gdp_ma_match``, 12 tiles
      - 11,262
      - 131.0
-     - not run
+     - met: 11,633 cells, 4,730 um2, 10.9 ps setup at WC, 11.8 ps hold at
+       BC, no DRC violation, detailed routing 22 minutes at 6.3 GB
    * - ``gdp_ma_salu``, 8 tiles
      - 14,512
      - 111.6
-     - not run
+     - met: 17,542 cells, 4,017 um2, 12.4 ps setup at WC, 7.3 ps hold at
+       BC, no DRC violation, detailed routing 27 minutes at 6.7 GB
    * - ``gdp_ma_action``, 10 tiles
      - 41,018
      - 82.3
@@ -255,8 +257,12 @@ configuration and timed this way:
      - 153.3
      - not run
 
-The output buffer's worst routed path is its PHV input from the action unit,
-against the 2,250 ps budget of that input. Its clock tree came out at about
+The worst routed setup path of each unit ends at a port budget: the output
+buffer's PHV input from the action unit (2,250 ps), the match unit's
+``o_row_done`` and the stateful ALUs' ``o_clearing``. After routing, the
+forwarded update loop of the stateful ALUs has 1,592.6 ps of setup slack at
+WC and 62.7 ps of hold slack at BC, the array read into the update 1,297.3
+and 273.0 ps, and the match way read address 1,781.5 ps of setup slack. Its clock tree came out at about
 288 ps against the 350 ps that the SDC assumes.
 
 ``make synth BLOCK=ma`` times the whole netlist before placement with ideal

@@ -28,16 +28,18 @@ are not complete, and weaknesses found by reading or by a test.
        file 1,390 (1,000) (``make synth BLOCK=ma``)
      - The block meets its target at 22,552 um2, within the margin and with
        the stateful ALUs under their row
-   * - Six of the seven units not laid out
-     - Only ``gdp_ma_out`` has passed ``make pnr BLOCK=ma``
+   * - Four of the seven units not laid out
+     - ``gdp_ma_out``, ``gdp_ma_match`` and ``gdp_ma_salu`` have passed
+       ``make pnr BLOCK=ma``, the action, ingress, key and register file
+       units have not run
      - The other units wait for the machine, whose layouts ran the
        deparser's units first. ``gdp_ma_action`` is 41,018 cells alone, over the 40,000 that one
        layout takes here, and has no reduced size
    * - Clock tree delays of the layout SDC are estimates
      - 350 ps assumed for ``gdp_ma_out``, about 288 ps after its CTS
        (``make pnr BLOCK=ma UNIT=gdp_ma_out``)
-     - They were taken from the deparser's units, and only the output
-       buffer has been through CTS
+     - They were taken from the deparser's units, and only three units have
+       been through CTS
    * - Gate-level top-level run leaves out ``hash`` and ran on the earlier
        netlist
      - Six known-answer tests, seed 1 (``make gls BLOCK=ma``)

@@ -9,7 +9,7 @@ create_clock -name core_clock -period $clk_period $clk_port
 
 # Clock tree delay of each unit at WC
 # Each figure is the measured tree of the deparser unit with the nearest count of gated flops
-# and tiles. Only the output buffer has been through CTS, at about 288 ps. A neighbour's flop
+# and tiles. The output buffer's tree came out at about 288 ps after CTS. A neighbour's flop
 # is taken to be clocked with this unit's own figure, as in the deparser.
 set tree_latency [dict get {
   gdp_ma_ingress 480

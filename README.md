@@ -182,7 +182,7 @@ Features:
 | Cover points of the test plan | every bin hit | 35 of 35 points, every bin | `make coverage BLOCK=ma` |
 | Proofs and covers | pass, each with its depth | 7 of 7: `salu_slots` (k-induction depth 4), `salu_idle` (bounded, depth 14), `out_buffer` (k-induction depth 3), `ingress` (pdr, PHV data cut to a one-bit tag), and `salu_cover`, `out_cover` and `ingress_cover` (depths 14, 10 and 72) | `make formal BLOCK=ma` |
 | Planted faults | 30, at most 2 waived | 29 killed, 1 waived (M18) | `make mutants BLOCK=ma` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | `gdp_ma_out` met (85.1 ps setup at WC, 2.7 ps hold at BC, no DRC violation), the other six units not laid out | `make pnr BLOCK=ma UNIT=<unit>` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | `gdp_ma_out`, `gdp_ma_match` and `gdp_ma_salu` met (worst 10.9 ps setup at WC, 2.7 ps hold at BC, no DRC violation), the other four units not laid out | `make pnr BLOCK=ma UNIT=<unit>` |
 | Gate-level checks | pass | RAM wrappers 8,272 checks, reset from X 4,234 and traffic from X 112, with no unknown control output, on the current netlist; six known-answer tests on the netlist before the shared container map | `make gls BLOCK=ma` |
 
 Area by unit and the named paths before placement are given under Layout in
