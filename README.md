@@ -240,19 +240,13 @@ background, runs `make lint` and `make elab` side by side, then `make test
 COVERAGE=1` and `make coverage-report`, waits for the proofs and runs `make
 mutants`. It sizes its jobs from `nproc` (a quarter of the cores for the
 proofs, the rest for the tests, all of them for the planted faults) and prints
-each phase's wall time. CI aims at 30 minutes on an 8-core machine. Each test runs once, and a test that fails ends the
-run before the coverage figures are read. `make pnr` and `make gls` stay
-outside CI.
+each phase's wall time. CI aims at 30 minutes on an 8-core machine. Each test
+runs once, and a test that fails ends the run before the coverage figures are
+read. `make pnr` and `make gls` stay outside CI.
 
-`make test` builds every testbench of the chosen blocks on one make, the
-longest first, and runs every test on one pool of `JOBS`. The register file
-testbenches of the deparser and the parser, the decoder testbench and the
-stage's top-level testbench are compiled without C++ optimization, because
-their tests run in seconds. Where ccache is installed, the C++ objects are
-cached in `build/ccache`. `make mutants` runs the three tables on one pool,
-the longest rows first, and builds the first row of each testbench before its
-others, so that later rows compile only the C++ files that their planted line
-changes.
+`make test` builds every testbench on one make and runs every test on one
+pool, and `make mutants` runs the three tables on one pool, the longest rows
+first, with the C++ objects cached by ccache in `build/ccache`.
 
 | Run of `.ci/run` | Conditions | Time | Result |
 |---|---|---|---|
