@@ -12,8 +12,8 @@ in ASAP7.
 | Match-action stage | `gdp_ma_top` | `rtl/gdp_ma.f` | `sw/include/gdp_ma_regs.h` | not released |
 
 The documents are in `doc/`, `doc/parser/` and `doc/ma/`. Each block's
-interface specification says what you see at its ports and registers, and its
-known-issues list gives every target not met and check not complete.
+interface specification says what you see at its ports and registers, and
+its known-issues list gives every target not met and check not complete.
 
 ## Deparser
 
@@ -185,9 +185,8 @@ Features:
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | `gdp_ma_out`, `gdp_ma_match` and `gdp_ma_salu` met (worst 10.9 ps setup at WC, 2.7 ps hold at BC, no DRC violation), the other four units not laid out | `make pnr BLOCK=ma UNIT=<unit>` |
 | Gate-level checks | pass | RAM wrappers 8,272 checks, reset from X 4,234 and traffic from X 112, with no unknown control output, on the current netlist; six known-answer tests on the netlist before the shared container map | `make gls BLOCK=ma` |
 
-Area by unit and the named paths before placement are given under Layout in
-Gerlach-DPRS match-action stage design. What each proof checks is in
-`formal/ma`.
+Area by unit, the layouts and the gate-level checks are under Layout and
+Gate-level checks in Gerlach-DPRS match-action stage design.
 
 ## Building and testing
 
@@ -212,12 +211,10 @@ test once on coverage builds and keeps the data in `build/cov`, and `make
 coverage-report` merges and checks the data that the last run left.
 
 `make mutants` plants each fault of the tables in `dv/mutants` in its own copy
-of the tree and runs the test that its row names, with `+STOP_AT_FAIL`. The
-testbenches are built with `QUICK=1` (no C++ optimization) except the
-parser's, whose unit tests would exceed the time limit unoptimized. A row is
-killed only when its test fails or an assertion or cycle watchdog fires, and a
-build error, a crash or a time-out fails the target. You can run single rows
-with `python3 dv/mutants/mutants.py run --block deparser --only M02 M29`.
+of the tree and runs the test that its row names, with `+STOP_AT_FAIL`. A row
+is killed only when its test fails or an assertion or cycle watchdog fires,
+and a build error, a crash or a time-out fails the target. You can run single
+rows with `python3 dv/mutants/mutants.py run --block deparser --only M02`.
 
 ## Tools
 
@@ -251,4 +248,3 @@ first, with the C++ objects cached by ccache in `build/ccache`.
 | Run of `.ci/run` | Conditions | Time | Result |
 |---|---|---|---|
 | Fresh clone, empty HOME, cold compiler cache | 8 cores, beside a detailed routing on two threads and a synthesis on one | 862 s: lint and elab 12 s, tests with the proofs beside them 350 s, planted faults 495 s | passed: lint and elab of the three blocks, 155 test runs and the one listed expected failure (29 deparser, 52 parser, 58 stage, 17 joined), the coverage figures of the three blocks, 33 proofs, and 90 planted faults (88 killed, 2 waived) |
-| 2-core machine | | not measured | |
