@@ -73,10 +73,9 @@ crossbar has no routed layout.
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | six of seven units met against the current constraints, crossbar not routed | `make pnr UNIT=<unit>` |
 | Gate-level checks | pass | reset, traffic and top-level parts pass on the current netlist | `make gls` |
 
-Timing before placement uses ideal clocks, no wire load and no reset paths,
-so it is only a first check. Area by unit, the layouts and the gate-level
-checks are given under Layout and Gate-level checks in Gerlach-DPRS design,
-and the proofs under Formal proofs in Gerlach-DPRS test plan.
+Timing before placement uses ideal clocks, no wires and no reset paths. Area
+by unit, layouts and gate-level checks are under Layout and Gate-level checks
+in Gerlach-DPRS design, and the proofs under Formal proofs in its test plan.
 
 ## Parser
 
