@@ -152,13 +152,6 @@ module ma_gls_traffic;
   localparam integer NUM_OUTPUTS = 12;
   reg checking;
   integer cycle;
-  integer x_count;
-  integer x_first_cycle;
-  reg [8*16-1:0] x_first_name;
-  reg [8*16-1:0] output_name[NUM_OUTPUTS];
-  integer x_cycles[NUM_OUTPUTS];
-  integer x_first[NUM_OUTPUTS];
-  integer x_last[NUM_OUTPUTS];
   integer phvs_sent;
   integer phvs_seen;
   reg offered;
@@ -170,6 +163,9 @@ module ma_gls_traffic;
   // Results
   integer passed;
   integer failed;
+
+  `include "gls_unknowns.svh"
+
   reg [31:0] read_value;
   reg read_error;
   integer access_cycles;
@@ -282,42 +278,6 @@ module ma_gls_traffic;
                               input [3:0] hi_false);
     update_word = {16'd0, hi_false, hi_true, lo_false, lo_true};
   endfunction
-
-  // Count the unknown bits of a value
-  function integer count_x(input [PHV_W-1:0] value, input integer width);
-    integer bit_index;
-    begin
-      count_x = 0;
-      for (bit_index = 0; bit_index < width; bit_index = bit_index + 1)
-      if ($isunknown(value[bit_index])) count_x = count_x + 1;
-    end
-  endfunction
-
-  // Record one unknown output
-  task note_x(input integer slot, input [8*16-1:0] name, input integer width,
-              input [PHV_W-1:0] value);
-    begin
-      output_name[slot] = name;
-      if (x_cycles[slot] == 0) x_first[slot] = cycle;
-      x_cycles[slot] = x_cycles[slot] + 1;
-      x_last[slot] = cycle;
-      x_count = x_count + 1;
-      if (x_first_cycle < 0) begin
-        x_first_cycle = cycle;
-        x_first_name  = name;
-      end
-      if (x_count <= 20)
-        $display(
-            "gls traffic: cycle %0d, %0s has %0d unknown bits of %0d",
-            cycle,
-            name,
-            count_x(
-                value, width
-            ),
-            width
-        );
-    end
-  endtask
 
   // Check the outputs in every cycle after reset
   // Outputs are sampled a quarter period after the falling edge, when the inputs driven at that
@@ -761,15 +721,7 @@ module ma_gls_traffic;
     failed = 0;
     checking = 1'b0;
     cycle = 0;
-    x_count = 0;
-    x_first_cycle = -1;
-    x_first_name = "";
-    for (index = 0; index < NUM_OUTPUTS; index = index + 1) begin
-      output_name[index] = "";
-      x_cycles[index] = 0;
-      x_first[index] = -1;
-      x_last[index] = -1;
-    end
+    clear_unknowns();
     phvs_sent = 0;
     phvs_seen = 0;
     offered = 1'b0;
@@ -978,21 +930,7 @@ module ma_gls_traffic;
     checking = 1'b0;
     $display("gls traffic: %0d cycles checked, %0d unknown outputs in checked cycles", cycle,
              x_count);
-    for (index = 0; index < NUM_OUTPUTS; index = index + 1) begin
-      if (x_cycles[index] > 0)
-        $display(
-            "gls traffic: %0s unknown in %0d checked cycles, cycles %0d to %0d",
-            output_name[index],
-            x_cycles[index],
-            x_first[index],
-            x_last[index]
-        );
-    end
-    if (x_count > 0) begin
-      failed = failed + 1;
-      $display("gls traffic: first unknown output %0s in cycle %0d after reset", x_first_name,
-               x_first_cycle);
-    end
+    report_unknowns();
     $display("gls traffic: %0d passed, %0d failed", passed, failed);
     if (failed == 0 && passed > 0) begin
       $display("gls traffic: PASS");

@@ -170,13 +170,6 @@ module prs_gls_traffic;
   reg checking;
   integer cycle;
   localparam integer NUM_OUTPUTS = 17;
-  integer x_count;
-  integer x_first_cycle;
-  reg [8*16-1:0] x_first_name;
-  reg [8*16-1:0] output_name[NUM_OUTPUTS];
-  integer x_cycles[NUM_OUTPUTS];
-  integer x_first[NUM_OUTPUTS];
-  integer x_last[NUM_OUTPUTS];
   integer first_beat_cycle;
   integer first_phv_cycle;
   integer beats_in;
@@ -205,6 +198,9 @@ module prs_gls_traffic;
   // Results
   integer passed;
   integer failed;
+
+  `include "gls_unknowns.svh"
+
   reg [31:0] read_value;
   reg read_error;
 
@@ -216,42 +212,6 @@ module prs_gls_traffic;
     $display("gls traffic: FAIL");
     $fatal(1, "gls traffic: time-out");
   end
-
-  // Count the unknown bits of a value
-  function automatic integer count_x(input [PHV_W-1:0] value, input integer width);
-    integer bit_index;
-    begin
-      count_x = 0;
-      for (bit_index = 0; bit_index < width; bit_index = bit_index + 1)
-      if ($isunknown(value[bit_index])) count_x = count_x + 1;
-    end
-  endfunction
-
-  // Record one unknown output
-  task automatic note_x(input integer index, input [8*16-1:0] name, input integer width,
-                        input [PHV_W-1:0] value);
-    begin
-      output_name[index] = name;
-      if (x_cycles[index] == 0) x_first[index] = cycle;
-      x_cycles[index] = x_cycles[index] + 1;
-      x_last[index] = cycle;
-      x_count = x_count + 1;
-      if (x_first_cycle < 0) begin
-        x_first_cycle = cycle;
-        x_first_name  = name;
-      end
-      if (x_count <= 20)
-        $display(
-            "gls traffic: cycle %0d, %0s has %0d unknown bits of %0d",
-            cycle,
-            name,
-            count_x(
-                value, width
-            ),
-            width
-        );
-    end
-  endtask
 
   // Check the outputs in every cycle after reset
   // Outputs are sampled a quarter period after the falling edge, when the inputs driven at that
@@ -546,17 +506,9 @@ module prs_gls_traffic;
     failed = 0;
     checking = 1'b0;
     cycle = 0;
-    x_count = 0;
-    x_first_cycle = -1;
-    x_first_name = "";
+    clear_unknowns();
     first_beat_cycle = -1;
     first_phv_cycle = -1;
-    for (index = 0; index < NUM_OUTPUTS; index = index + 1) begin
-      output_name[index] = "";
-      x_cycles[index] = 0;
-      x_first[index] = -1;
-      x_last[index] = -1;
-    end
     beats_in = 0;
     beats_out = 0;
     phvs = 0;
@@ -679,21 +631,7 @@ module prs_gls_traffic;
              x_count);
     $display("gls traffic: first beat offered in cycle %0d, first PHV offered in cycle %0d",
              first_beat_cycle, first_phv_cycle);
-    for (index = 0; index < NUM_OUTPUTS; index = index + 1) begin
-      if (x_cycles[index] > 0)
-        $display(
-            "gls traffic: %0s unknown in %0d checked cycles, cycles %0d to %0d",
-            output_name[index],
-            x_cycles[index],
-            x_first[index],
-            x_last[index]
-        );
-    end
-    if (x_count > 0) begin
-      failed = failed + 1;
-      $display("gls traffic: first unknown output %0s in cycle %0d after reset", x_first_name,
-               x_first_cycle);
-    end
+    report_unknowns();
     $display("gls traffic: %0d passed, %0d failed", passed, failed);
     if (failed == 0 && passed > 0) begin
       $display("gls traffic: PASS");
