@@ -17,7 +17,11 @@ GATES = re.compile(r"^gates (\d+)$")
 GATE_ENABLE = re.compile(r"^gate_enable (\w+) (setup|hold) (-?[0-9.]+) (\S+)$")
 NAMED = re.compile(r"^named (\w+) (setup|hold) (-?[0-9.]+) (\S+) (\S+) (\S.*)$")
 UNCONSTRAINED = re.compile(r"^unconstrained (\d+)$")
+TREE = re.compile(r"^tree (\w+) (-?[0-9.]+) (-?[0-9.]+)$")
 DRC_LINE = re.compile(r"^(violation type:|\s+srcs:|\s+bbox = |\s+layer |\s+congestion information:|\s+comment:)")
+
+# Every check at every corner
+CHECKS = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
 
 # Named paths of each unit as (label, start pattern, end pattern), where a pattern matches the
 # start of a register or tile pin name and an empty start pattern takes every start point
@@ -125,9 +129,10 @@ def drc_count(path):
 
 def corner_figures(path):
     """Return the slacks, unrouted nets, clock gate count, gate enable slacks, unconstrained
-    endpoints and named path slacks."""
+    endpoints, named path slacks and clock tree latencies."""
     text = read(path)
     slacks = {}
+    trees = {}
     enables = {}
     named = {}
     unrouted = gates = unconstrained = None
@@ -158,8 +163,12 @@ def corner_figures(path):
         if found:
             unconstrained = int(found.group(1))
             continue
+        found = TREE.match(line)
+        if found:
+            trees[found.group(1)] = (float(found.group(2)), float(found.group(3)))
+            continue
         raise ReportError("unparsed line %d in %s: %s" % (number, path, line))
-    for key in (("WC", "setup"), ("BC", "hold")):
+    for key in CHECKS:
         if key not in slacks:
             raise ReportError("no %s slack at %s in %s" % (key[1], key[0], path))
         if gates and key not in enables:
@@ -170,7 +179,7 @@ def corner_figures(path):
         raise ReportError("no clock gate count in %s" % path)
     if unconstrained is None:
         raise ReportError("no unconstrained endpoint count in %s" % path)
-    return slacks, unrouted, gates, enables, unconstrained, named
+    return slacks, unrouted, gates, enables, unconstrained, named, trees
 
 
 def main():
@@ -206,15 +215,13 @@ def main():
             area, utilization = final_area(os.path.join(logs, "6_report.log"))
             placed = final_cells(os.path.join(logs, "6_report.log"))
             drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
-        slacks, unrouted, gates, enables, unconstrained, named = corner_figures(
+        slacks, unrouted, gates, enables, unconstrained, named, trees = corner_figures(
             os.path.join(reports, options.corners))
     except ReportError as error:
         print("pnr report: %s" % error)
         print("pnr report: FAIL")
         return 1
 
-    setup = slacks[("WC", "setup")][0]
-    hold = slacks[("BC", "hold")][0]
     print("cells after synthesis    %d (%.1f um2)" % (cells, synth_area))
     if routed:
         print("cells after layout       %d (fill and tap cells left out)" % placed)
@@ -226,12 +233,15 @@ def main():
     for (corner, check), (worst, total) in sorted(slacks.items()):
         print("%-5s slack at %-2s       worst %.1f ps, total negative %.1f ps"
               % (check, corner, worst, total))
+    for corner, (early, late) in sorted(trees.items()):
+        print("clock tree at %-2s         earliest flop %.1f ps, latest %.1f ps"
+              % (corner, early, late))
     print("clock gates              %d" % gates)
     for (corner, check), (slack, start) in sorted(enables.items()):
         print("gate enable %-5s at %-2s worst %.1f ps from %s" % (check, corner, slack, start))
     print("unconstrained endpoints  %d" % unconstrained)
     for label, _, _ in named_paths:
-        for corner, check in (("WC", "setup"), ("BC", "hold")):
+        for corner, check in CHECKS:
             if (label, corner, check) in named:
                 slack, start, end = named[(label, corner, check)]
                 print("named %-5s at %-2s       %.1f ps, %s: %s to %s"
@@ -241,26 +251,35 @@ def main():
         print("unrouted nets            %d" % unrouted)
 
     # Judge the figures
-    if setup < 0:
-        failures.append("negative setup slack at WC (%.1f ps)" % setup)
-    # Judge hold only once the clock tree is in, because the flow adds the hold buffers at CTS
-    judged = [("WC", "setup"), ("BC", "hold")]
+    # Hold is judged only once the clock tree is in, because the flow adds the hold buffers at CTS
+    judged = CHECKS
     if options.stage == "floorplan":
-        judged = [("WC", "setup")]
+        judged = [key for key in CHECKS if key[1] == "setup"]
         print("hold is reported only, it is repaired after CTS")
-    elif hold < 0:
-        failures.append("negative hold slack at BC (%.1f ps)" % hold)
-    for (corner, check), (slack, _) in sorted(enables.items()):
-        if slack < 0 and (corner, check) in judged:
+    if options.stage != "floorplan":
+        for corner in ("WC", "BC"):
+            if corner not in trees:
+                failures.append("no clock tree latency at %s" % corner)
+    for corner, check in judged:
+        worst, total = slacks[(corner, check)]
+        if worst < 0 or total < 0:
+            failures.append("negative %s slack at %s (worst %.1f ps, total %.1f ps)"
+                            % (check, corner, worst, total))
+        if gates and (corner, check) not in enables:
+            failures.append("no clock gate enable %s slack at %s" % (check, corner))
+        elif gates and enables[(corner, check)][0] < 0:
             failures.append("negative %s slack at a clock gate enable at %s (%.1f ps)"
-                            % (check, corner, slack))
+                            % (check, corner, enables[(corner, check)][0]))
     if unconstrained:
         failures.append("%d unconstrained endpoints" % unconstrained)
     for label, _, _ in named_paths:
-        for corner, check in (("WC", "setup"), ("BC", "hold")):
+        for corner, check in CHECKS:
             if (label, corner, check) not in named:
                 failures.append("named path '%s' missing from the %s report at %s"
                                 % (label, check, corner))
+            elif (corner, check) in judged and named[(label, corner, check)][0] < 0:
+                failures.append("negative %s slack on named path '%s' at %s"
+                                % (check, label, corner))
     if routed and drc:
         failures.append("%d router DRC violations" % drc)
     if routed and unrouted:

@@ -42,6 +42,19 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "unrouted $unrouted"
 
+# Record the earliest and latest clock arrival at the flops of each corner, the figures the
+# SDC assumes for this unit's tree
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -clock [get_clocks core_clock] -scenes $corner
+  set latency_text [sta::redirect_string_end]
+  if {[regexp {rise -> rise.*?\n\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency} $latency_text -> early late]} {
+    puts $report [format "tree %s %.2f %.2f" $corner $early $late]
+  } else {
+    puts "corners: no clock latency at $corner"
+  }
+}
+
 # Time the enables of the clock gates on their own, the review asks for them after placement
 set gates [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"]
 puts $report "gates [llength $gates]"
@@ -101,16 +114,18 @@ if {[info exists ::env(GDP_NAMED)] && $::env(GDP_NAMED) ne ""} {
     if {$from_pattern ne ""} {
       lappend range -from $from
     }
-    foreach {corner check min_max} {WC setup max BC hold min} {
-      set path [lindex [find_timing_paths {*}$range -path_delay $min_max -scenes $corner \
-        -group_path_count 1] 0]
-      if {$path eq ""} {
-        puts "corners: named path $label has no $check path at $corner"
-        continue
+    foreach corner $::env(CORNERS) {
+      foreach {check min_max} {setup max hold min} {
+          set path [lindex [find_timing_paths {*}$range -path_delay $min_max -scenes $corner \
+          -group_path_count 1] 0]
+        if {$path eq ""} {
+          puts "corners: named path $label has no $check path at $corner"
+          continue
+        }
+        puts $report [format "named %s %s %.2f %s %s %s" $corner $check \
+          [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+          [get_full_name [get_property $path endpoint]] $label]
       }
-      puts $report [format "named %s %s %.2f %s %s %s" $corner $check \
-        [get_property $path slack] [get_full_name [get_property $path startpoint]] \
-        [get_full_name [get_property $path endpoint]] $label]
     }
   }
 }
@@ -118,8 +133,12 @@ close $report
 
 # Keep the worst paths for reading
 set paths $::env(GDP_PATHS_RPT)
-report_checks -path_delay max -scenes WC -format full_clock_expanded -fields {fanout cap slew} > $paths
-report_checks -path_delay min -scenes BC -format full_clock_expanded -fields {fanout cap slew} >> $paths
-report_checks -path_delay max -scenes WC -format end -group_path_count 20 >> $paths
-report_checks -path_delay min -scenes BC -format end -group_path_count 20 >> $paths
+close [open $paths w]
+foreach corner $::env(CORNERS) {
+  foreach min_max {max min} {
+    report_checks -path_delay $min_max -scenes $corner -format full_clock_expanded \
+      -fields {fanout cap slew} >> $paths
+    report_checks -path_delay $min_max -scenes $corner -format end -group_path_count 20 >> $paths
+  }
+}
 exit
