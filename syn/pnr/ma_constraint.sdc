@@ -7,23 +7,29 @@ set clk_period 3125
 set clk_port [get_ports i_clk]
 create_clock -name core_clock -period $clk_period $clk_port
 
-# Clock tree delay of each unit at WC
-# Each figure is the measured tree of the deparser unit with the nearest count of gated flops
-# and tiles. The output buffer's tree came out at about 288 ps after CTS. A neighbour's flop
-# is taken to be clocked with this unit's own figure, as in the deparser.
-set tree_latency [dict get {
-  gdp_ma_ingress 480
-  gdp_ma_key 300
-  gdp_ma_match 350
-  gdp_ma_salu 300
-  gdp_ma_action 350
-  gdp_ma_out 350
-  gdp_ma_apb_regs 300
-} $unit]
+# Clock trees of the units after CTS
+# Each pair is the latest flop at WC and a lower bound on the earliest flop at BC. The latest
+# figures are the measured trees of the deparser units with the nearest count of gated flops
+# and tiles, and the earliest are 45 % of them, the ratio the deparser's framer came out at.
+# The maximum delays count from this unit's latest tree, as if its neighbours were clocked with
+# it. The minimum delays count from the ideal edge and take the earliest tree of the unit that
+# launches the port, so a launch from a shallow tree is timed against a deeper capture.
+set trees {
+  gdp_ma_ingress {480 210}
+  gdp_ma_key {300 130}
+  gdp_ma_match {350 150}
+  gdp_ma_salu {300 130}
+  gdp_ma_action {350 150}
+  gdp_ma_out {350 150}
+  gdp_ma_apb_regs {300 130}
+}
+lassign [dict get $trees $unit] tree_latency tree_early
 
-# Launch the inputs from a virtual clock that carries the tree delay
+# Neighbours' clock at the ideal edge
+# One clock latency cannot differ by port, so io_clock carries none and each port delay below
+# adds the tree it counts from. One SDC serves both corners, so the WC hold check also takes the
+# BC launch, which is pessimistic there.
 create_clock -name io_clock -period $clk_period
-set_clock_latency -source $tree_latency [get_clocks io_clock]
 
 # Clock uncertainty
 # Setup keeps 80 ps, about 2.5 % of the period, for the PLL's jitter and a sign-off margin.
@@ -34,9 +40,25 @@ set_clock_latency -source $tree_latency [get_clocks io_clock]
 set_clock_uncertainty -setup 80 [get_clocks core_clock]
 set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
-# Fastest clock-to-output of a neighbour's flop and hold margin of its capture, at BC
+# Fastest clock-to-output of a flop at BC
 set launch_min 20
-set capture_min 10
+
+# Earliest change of a block input after the rising edge of i_clk, from the interface
+# specification. Every block output holds at least as long, so two blocks can abut.
+set block_hold 130
+
+# Return the earliest time after the edge at which a port launched by these units can change
+proc earliest {launch} {
+  set times {}
+  foreach name $launch {
+    if {$name eq "block"} {
+      lappend times $::block_hold
+    } else {
+      lappend times [expr {[lindex [dict get $::trees $name] 1] + $::launch_min}]
+    }
+  }
+  return [tcl::mathfunc::min {*}$times]
+}
 
 set budgeted {}
 
@@ -56,20 +78,26 @@ proc budget_ports {ports} {
   return $found
 }
 
-# Set the latest arrival of an input group after the clock reaches the flops
-proc port_in {ports arrival} {
+# Set the latest arrival of an input group after the clock reaches this unit's flops, and its
+# earliest change from the units that launch it
+proc port_in {ports arrival launch} {
   set found [budget_ports $ports]
-  set_input_delay -max $arrival -clock io_clock $found
-  set_input_delay -min $::launch_min -clock io_clock $found
+  set_input_delay -max [expr {$::tree_latency + $arrival}] -clock io_clock $found
+  set_input_delay -min [earliest $launch] -clock io_clock $found
 }
 
-# Set the time after the clock reaches the flops by which an output group must be valid
-# Outputs are timed against the virtual clock, whose source latency carries the tree delay.
-# Hold at a unit boundary is checked once, at the capturing unit's inputs.
-proc port_out {ports required} {
+# Set the time after the clock reaches this unit's flops by which an output group must be
+# valid, and the earliest time it may change
+# An output holds for the earliest tree of the units that launch it, this unit unless logic
+# passes an earlier launch through. The capturing unit times its inputs with the same figure,
+# so hold at a unit boundary is checked at both ends.
+proc port_out {ports required {launch ""}} {
   set found [budget_ports $ports]
-  set_output_delay -max [expr {$::clk_period - $required}] -clock io_clock $found
-  set_output_delay -min [expr {$::capture_min + $::tree_latency}] -clock io_clock $found
+  if {$launch eq ""} {
+    set launch $::unit
+  }
+  set_output_delay -max [expr {$::clk_period - $::tree_latency - $required}] -clock io_clock $found
+  set_output_delay -min [expr {-[earliest $launch]}] -clock io_clock $found
 }
 
 # Common arrival and required times
@@ -121,98 +149,114 @@ set clearing_out 400
 set out_phv_out 2200
 set out_valid_out 600
 
+# Launches passed through logic
+# Advance comes from the output buffer's tail flop, the clear sweep ORs the register file's
+# CLEAR flop into the salu's, and the busy flag and events of the ingress follow the PHV valid
+# from the block port.
+set advance_launch {gdp_ma_out}
+set clearing_launch {gdp_ma_apb_regs gdp_ma_salu}
+set handshake_launch {block gdp_ma_ingress gdp_ma_out}
+
 switch $unit {
   gdp_ma_ingress {
     # PHV port, reset and scan enable from the block ports
-    port_in {i_phv_* i_rst_n i_test_enable} $block_in
+    port_in {i_phv_* i_rst_n i_test_enable} $block_in block
     # Advance from the output buffer
-    port_in {i_advance} $advance_in
+    port_in {i_advance} $advance_in $advance_launch
     # Settings, banks and the register access from register-file flops
-    port_in {i_enable i_active_bank i_cfg* i_ra_busy i_ra_write} $flop_out
+    port_in {i_enable i_active_bank i_cfg* i_ra_busy i_ra_write} $flop_out gdp_ma_apb_regs
     # Clear sweep from the salu
-    port_in {i_clearing} [expr {$clearing_out + $wire}]
+    port_in {i_clearing} [expr {$clearing_out + $wire}] $clearing_launch
     # PHV ready is a block output
-    port_out {o_phv_ready} $block_out
+    port_out {o_phv_ready} $block_out $handshake_launch
     # Slots and the PHV copies are flops
     port_out {o_slot* o_sel_phv* o_carry_phv* o_carry_meta*} $logic_in
     # Skid head into the key's container selects
     port_out {o_key_phv*} $key_phv_out
     # Busy flags and events feed the register file
-    port_out {o_busy} $ingress_busy_out
+    port_out {o_busy} $ingress_busy_out $handshake_launch
     port_out {o_bank_busy*} $bank_busy_out
-    port_out {o_ev_*} $event_out
+    port_out {o_ev_*} $event_out $handshake_launch
   }
   gdp_ma_key {
     # Reset and scan enable from the block ports
-    port_in {i_rst_n i_test_enable} $block_in
+    port_in {i_rst_n i_test_enable} $block_in block
     # Advance and slots
-    port_in {i_advance} $advance_in
-    port_in {i_slot*} $slot_in
+    port_in {i_advance} $advance_in $advance_launch
+    port_in {i_slot*} $slot_in gdp_ma_ingress
     # Skid head from the ingress
-    port_in {i_phv*} [expr {$key_phv_out + $wire}]
+    port_in {i_phv*} [expr {$key_phv_out + $wire}] gdp_ma_ingress
     # Banks from register-file flops
-    port_in {i_cfg*} $flop_out
+    port_in {i_cfg*} $flop_out gdp_ma_apb_regs
     # Key and hashes are flops
     port_out {o_match_key* o_row_hash* o_reg_hash*} $logic_in
   }
   gdp_ma_match {
     # Reset and scan enable from the block ports
-    port_in {i_rst_n i_test_enable} $block_in
+    port_in {i_rst_n i_test_enable} $block_in block
     # Advance and slots
-    port_in {i_advance} $advance_in
-    port_in {i_slot*} $slot_in
-    # Key, row hashes, banks and row requests from flops
-    port_in {i_cfg* i_match_key* i_row_hash* i_row_req i_row_readback i_row_way i_row_index*
-      i_row_entry* i_row_valid*} $flop_out
+    port_in {i_advance} $advance_in $advance_launch
+    port_in {i_slot*} $slot_in gdp_ma_ingress
+    # Key and row hashes from the key unit's flops
+    port_in {i_match_key* i_row_hash*} $flop_out gdp_ma_key
+    # Banks and row requests from register-file flops
+    port_in {i_cfg* i_row_req i_row_readback i_row_way i_row_index* i_row_entry* i_row_valid*} \
+      $flop_out gdp_ma_apb_regs
     # Lookup result is a flop
     port_out {o_action* o_row_rd_valid*} $logic_in
     # Readback entry selects between the way tiles
     port_out {o_row_rd_entry*} $tile_select_out
     # Done pulse and events to the register file
-    port_out {o_row_done} $done_out
-    port_out {o_ev_*} $event_out
+    port_out {o_row_done} $done_out {gdp_ma_out gdp_ma_match}
+    port_out {o_ev_*} $event_out {gdp_ma_out gdp_ma_match}
   }
   gdp_ma_salu {
     # Reset and scan enable from the block ports
-    port_in {i_rst_n i_test_enable} $block_in
+    port_in {i_rst_n i_test_enable} $block_in block
     # Advance and slots
-    port_in {i_advance} $advance_in
-    port_in {i_slot*} $slot_in
+    port_in {i_advance} $advance_in $advance_launch
+    port_in {i_slot*} $slot_in gdp_ma_ingress
     # Register hashes, action data, operand PHV, register access and CLEAR from flops
-    port_in {i_reg_hash* i_action_data* i_instr_apply i_sel_phv* i_ra_req* i_clear} $flop_out
+    port_in {i_reg_hash*} $flop_out gdp_ma_key
+    port_in {i_action_data*} $flop_out gdp_ma_match
+    port_in {i_instr_apply} $flop_out gdp_ma_action
+    port_in {i_sel_phv*} $flop_out gdp_ma_ingress
+    port_in {i_ra_req* i_clear} $flop_out gdp_ma_apb_regs
     # Instructions from the action tiles through their hold select
-    port_in {i_instr[*]} [expr {$tile_select_out + $wire}]
+    port_in {i_instr[*]} [expr {$tile_select_out + $wire}] gdp_ma_action
     # Results and the register access answer are flops
     port_out {o_salu_out* o_ra_done o_ra_rdata*} $logic_in
     # Clear sweep to the ingress and the register file
-    port_out {o_clearing} $clearing_out
+    port_out {o_clearing} $clearing_out $clearing_launch
   }
   gdp_ma_action {
     # Reset and scan enable from the block ports
-    port_in {i_rst_n i_test_enable} $block_in
+    port_in {i_rst_n i_test_enable} $block_in block
     # Advance and slots
-    port_in {i_advance} $advance_in
-    port_in {i_slot*} $slot_in
+    port_in {i_advance} $advance_in $advance_launch
+    port_in {i_slot*} $slot_in gdp_ma_ingress
     # Action number and data, table access, PHV copies and stateful outputs from flops
-    port_in {i_action[*] i_action_data* i_act_* i_sel_phv* i_carry_* i_salu_out*} \
-      $flop_out
+    port_in {i_action[*] i_action_data*} $flop_out gdp_ma_match
+    port_in {i_act_*} $flop_out gdp_ma_apb_regs
+    port_in {i_sel_phv* i_carry_*} $flop_out gdp_ma_ingress
+    port_in {i_salu_out*} $flop_out gdp_ma_salu
     # Readback word is the tile output, the instructions pass the hold select
     port_out {o_act_rd_word*} $tile_out
     port_out {o_instr[*]} $tile_select_out
     port_out {o_instr_apply o_act_rd_valid} $logic_in
     # Done pulse and events to the register file
-    port_out {o_act_read_done} $done_out
-    port_out {o_ev_*} $event_out
+    port_out {o_act_read_done} $done_out {gdp_ma_out gdp_ma_action}
+    port_out {o_ev_*} $event_out {gdp_ma_out gdp_ma_action}
     # Modified PHV into the output buffer
     port_out {o_out_valid} $out_valid_out
     port_out {o_out_phv* o_out_meta*} $out_phv_out
   }
   gdp_ma_out {
     # PHV ready, reset and scan enable from the block ports
-    port_in {i_phv_ready i_rst_n i_test_enable} $block_in
+    port_in {i_phv_ready i_rst_n i_test_enable} $block_in block
     # Modified PHV from the action unit
-    port_in {i_valid} [expr {$out_valid_out + $wire}]
-    port_in {i_phv[*] i_meta[*]} [expr {$out_phv_out + $wire}]
+    port_in {i_valid} [expr {$out_valid_out + $wire}] gdp_ma_action
+    port_in {i_phv[*] i_meta[*]} [expr {$out_phv_out + $wire}] gdp_ma_action
     # PHV port is a block output
     port_out {o_phv_*} $block_out
     # Advance and busy come from the occupancy flops
@@ -221,18 +265,24 @@ switch $unit {
   }
   gdp_ma_apb_regs {
     # APB and reset from the block ports
-    port_in {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot* i_rst_n} $block_in
+    port_in {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot* i_rst_n} \
+      $block_in block
     # Answers from flops
-    port_in {i_act_rd_valid i_row_rd_valid* i_ra_done i_ra_rdata* i_out_busy} $flop_out
+    port_in {i_act_rd_valid} $flop_out gdp_ma_action
+    port_in {i_row_rd_valid*} $flop_out gdp_ma_match
+    port_in {i_ra_done i_ra_rdata*} $flop_out gdp_ma_salu
+    port_in {i_out_busy} $flop_out gdp_ma_out
     # Readback data from the tiles
-    port_in {i_act_rd_word*} [expr {$tile_out + $wire}]
-    port_in {i_row_rd_entry*} [expr {$tile_select_out + $wire}]
+    port_in {i_act_rd_word*} [expr {$tile_out + $wire}] gdp_ma_action
+    port_in {i_row_rd_entry*} [expr {$tile_select_out + $wire}] gdp_ma_match
     # Done pulses, busy flags, events and the clear sweep
-    port_in {i_act_read_done i_row_done} [expr {$done_out + $wire}]
-    port_in {i_ingress_busy} [expr {$ingress_busy_out + $wire}]
-    port_in {i_bank_busy*} [expr {$bank_busy_out + $wire}]
-    port_in {i_ev_*} [expr {$event_out + $wire}]
-    port_in {i_clearing} [expr {$clearing_out + $wire}]
+    port_in {i_act_read_done} [expr {$done_out + $wire}] {gdp_ma_out gdp_ma_action}
+    port_in {i_row_done} [expr {$done_out + $wire}] {gdp_ma_out gdp_ma_match}
+    port_in {i_ingress_busy} [expr {$ingress_busy_out + $wire}] $handshake_launch
+    port_in {i_bank_busy*} [expr {$bank_busy_out + $wire}] gdp_ma_ingress
+    port_in {i_ev_*} [expr {$event_out + $wire}] \
+      [concat $handshake_launch gdp_ma_match gdp_ma_action]
+    port_in {i_clearing} [expr {$clearing_out + $wire}] $clearing_launch
     # APB response is a block output
     port_out {o_prdata* o_pready o_pslverr} $block_out
     # Settings, banks, staging and requests are flops
