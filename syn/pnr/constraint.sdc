@@ -215,7 +215,7 @@ switch $unit {
     # Settings feed the PHV ready, the valid bit lookup and the framer's cut logic
     port_out {o_enable o_active_bank o_prog_valid* o_rb_hold o_max_len*} $logic_in
     # Program read for the decoder and updater
-    port_out {o_prog*} 400
+    port_out {o_prog[*]} 400
   }
   gdp_pkt_pipe {
     # PHV port, reset and scan enable from the block ports
