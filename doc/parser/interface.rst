@@ -418,9 +418,9 @@ checksum, and alternate between X turns and Y turns. A packet takes the first
 turn at or after W + 2 that no earlier packet has taken. When no packet is in
 the stages, extraction or checksum and none waits for a turn, the turns stop.
 The next packet then takes an X turn at W + 2. These figures hold while the
-packet output takes every beat in the cycle it is offered. While the packet
-output is stalled, accepted beats wait in the input skid, and a packet's turn
-moves later by the cycles its last window beat waited there.
+packet output takes every beat in the cycle it is offered. Otherwise the same
+rules hold with W + 2 replaced by V, the first cycle in which the packet's last
+window beat is offered on the packet output.
 
 .. list-table::
    :header-rows: 1
@@ -446,9 +446,11 @@ turn and parse. A packet that arrives behind another takes the next turn that
 is free, so its figure is W + 27 when its window completes at an even distance
 from the one before, and larger by the wait otherwise.
 
-A stall holds the whole parse pipeline, its turns and its compares. The
-pipeline holds in every cycle in which a finished PHV must enter the output
-buffer and both of its entries are taken. Every event in the table above moves
+A stall holds the whole parse pipeline, its turns and its compares. A PHV
+takes its output buffer entry at the end of cycle T + 23, and its checksum
+follows at the end of T + 24. The pipeline holds in every cycle in which a PHV
+must take an entry and both entries were taken at the start of the cycle,
+whether or not one leaves in that cycle. Every event in the table above moves
 later by the cycles held.
 
 Throughput
@@ -755,8 +757,9 @@ neighbours, so the MAC, the packet buffer, the PHV sink and the APB master
 reset in the same cycles. While it is low, ``o_s_tready``, ``o_m_tvalid``,
 ``o_phv_valid`` and ``o_pready`` are low and no port accepts a transfer.
 Packets in flight are discarded. Reset clears every entry's valid bit, CTRL,
-START, START_OFFSETS, PROGS, the staging registers, the counters and
-ERR_STATUS. The entries' values, masks and actions keep their contents.
+START, START_OFFSETS and the active offsets, PROGS, the staging registers, the
+counters and ERR_STATUS. The entries' values, masks and actions keep their
+contents.
 
 In the first cycle after ``i_rst_n`` rises you can start an APB access and
 offer a packet beat. The packet waits until CTRL.ENABLE is set.
