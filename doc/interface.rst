@@ -119,7 +119,8 @@ handshake outputs low (see Reset).
    * - ``o_m_tuser``
      - out
      - 1
-     - Error, set on the tlast beat of a packet with any error cause
+     - Error, set on the tlast beat of a packet with any error cause, low on
+       every other beat
    * - ``i_psel``
      - in
      - 1
@@ -277,7 +278,8 @@ when all of them hold. Unused slots are exempt from every rule.
 Two rules are yours to keep and are not checked. Used slots at or above the
 UDP slot must not overlap one another in the PHV. The slots that the policy
 names must not overlap one another either, so that no word the block rewrites
-lies inside another named slot or inside the pseudo-header addresses.
+lies inside another named slot or inside the pseudo-header addresses, except
+that the PH slot may be one of the named IPv4 slots.
 
 Field updates
 -------------
