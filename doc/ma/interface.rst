@@ -754,12 +754,12 @@ Reset
 
 While ``i_rst_n`` is low, no port accepts a transfer, the PHVs in flight are
 discarded, ``o_phv_ready``, ``o_phv_valid`` and ``o_pready`` are low, and
-``o_pslverr`` and ``o_prdata`` are zero. Reset clears CTRL (ENABLE included),
-both banks' registers, the action word valid bits of both banks, the row valid
-bits of both banks, the staging registers, the register access registers, the
-counters and ERR_STATUS, and it
-selects bank 0 as active. It keeps the contents of the match rows and of the
-action words, and it starts the clear sweep, which zeroes the arrays.
+``o_pslverr`` and ``o_prdata`` are zero from the first rising edge of
+``i_clk`` in reset. Reset clears CTRL (ENABLE included), both banks' registers,
+the action word valid bits of both banks, the row valid bits of both banks, the
+staging registers, the register access registers, the counters and ERR_STATUS,
+and it selects bank 0 as active. It keeps the contents of the match rows and
+of the action words, and it starts the clear sweep, which zeroes the arrays.
 
 An APB access can be presented in the first cycle after reset ends. A PHV can
 be presented then too, and it is accepted once the sweep has ended and
