@@ -277,13 +277,15 @@ $(addprefix synth-,deparser parser ma): synth-%:
 	  DESIGN_CONFIG=$(CURDIR)/$($*_SYN) WORK_HOME=$(CURDIR)/$(BUILD)/synth-$* synth
 	$(PYTHON) syn/report.py --work $(BUILD)/synth-$* --nickname $($*_NICK) --top $($*_TOP) \
 	  --target $($*_TARGET) | tee $(BUILD)/synth-$*/area.log
+	set -o pipefail; \
 	GDP_LIBS="$$($(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$($*_SYN) \
 	  print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	GDP_NETLIST=$(BUILD)/synth-$*/results/asap7/$($*_NICK)/base/1_2_yosys.v \
 	GDP_TOP=$($*_TOP) DESIGN_NAME=$($*_TOP) GDP_HANDSHAKES="$($*_HANDSHAKES)" \
 	GDP_UNITS="$($*_UNITS)" GDP_LOOKUP="$($*_LOOKUP)" GDP_NAMED="$($*_NAMED)" \
 	GDP_SDC=syn/constraint.sdc sta -no_init -exit syn/sta.tcl | tee $(BUILD)/synth-$*/sta.log
-	@grep -q "^wns" $(BUILD)/synth-$*/sta.log || { echo "synth: no timing summary"; exit 1; }
+	@grep -q "^sta: setup worst" $(BUILD)/synth-$*/sta.log || \
+	  { echo "synth: setup slack summary missing"; exit 1; }
 	@grep -q "^sta: no port-to-port path" $(BUILD)/synth-$*/sta.log || \
 	  { echo "synth: port-to-port check failed or did not run"; exit 1; }
 	@grep -q "meets the target" $(BUILD)/synth-$*/area.log || \

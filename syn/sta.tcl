@@ -46,8 +46,11 @@ report_checks -path_delay max -fields {fanout} -digits 1
 puts "sta: worst register-to-register paths at the slow corner"
 report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -format end -group_path_count 5
-report_wns
-report_tns
+
+# Sum up setup slack
+set setup_worst [worst_slack -max]
+set setup_total [total_negative_slack -max]
+puts [format "sta: setup worst %.1f ps total %.1f ps" $setup_worst $setup_total]
 
 # Collect the register pins whose full name starts with a prefix
 proc prefix_pins {pins prefix} {
@@ -109,4 +112,16 @@ if {[info exists ::env(GDP_NAMED)] && $::env(GDP_NAMED) ne ""} {
       report_checks -path_delay max -from $from -to $to -digits 1
     }
   }
+}
+
+# Fail on negative setup slack
+# Judge the slack only after the last report, so a failing run still logs every path. An
+# infinite worst slack means that no path was constrained, so it fails too.
+if {$setup_worst > 1e9} {
+  puts "sta: no constrained setup path"
+  exit 1
+}
+if {$setup_worst < 0 || $setup_total < 0} {
+  puts "sta: negative setup slack at the slow corner"
+  exit 1
 }

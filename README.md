@@ -209,6 +209,12 @@ coverage builds, with the 90 % limits and the cover points), `make formal`,
 test once on coverage builds and keeps the data in `build/cov`, and `make
 coverage-report` merges and checks the data that the last run left.
 
+`make synth` passes when the cell area is under the block's target, no input
+port reaches an output port except through the reset of the handshakes, and
+neither the worst nor the total setup slack at the slow corner before
+placement is negative. Hold is not timed there because the clocks are ideal
+before placement, and `make pnr` judges it.
+
 `make mutants` plants each fault of the tables in `dv/mutants` in its own copy
 of the tree and runs the test that its row names, with `+STOP_AT_FAIL`. A row
 is killed only when its test fails or an assertion or cycle watchdog fires,
