@@ -18,6 +18,11 @@ from a register or from registers through logic. No output depends
 combinationally on an input, with one exception: ``i_rst_n`` forces the four
 handshake outputs low (see Reset).
 
+Port timing counts from the rising edge of ``i_clk`` at the block's clock pin,
+at the slow and the fast corner alike. An input must be valid 1,250 ps after
+the edge at the latest and must stay stable until 130 ps after it. An output is
+valid 1,875 ps after the edge and stays stable until 130 ps after it.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 8 8 62

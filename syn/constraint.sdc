@@ -14,10 +14,13 @@ set_clock_uncertainty -hold 20 [all_clocks]
 
 # Leave 40% of the cycle to the neighbours on every port
 set io_max [expr {$clk_period * 0.4}]
-set io_min 20
+
+# Hold every port for 130 ps after the edge, the figure of the interface specification that the
+# unit layouts also take. The clocks are ideal before placement, so no hold check is run here.
+set io_hold 130
 
 set data_inputs [delete_from_list [all_inputs] $clk_port]
 set_input_delay -max $io_max -clock core_clock $data_inputs
-set_input_delay -min $io_min -clock core_clock $data_inputs
+set_input_delay -min $io_hold -clock core_clock $data_inputs
 set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $io_min -clock core_clock [all_outputs]
+set_output_delay -min [expr {-$io_hold}] -clock core_clock [all_outputs]
