@@ -233,7 +233,7 @@ def main():
     for (corner, check), (worst, total) in sorted(slacks.items()):
         print("%-5s slack at %-2s       worst %.1f ps, total negative %.1f ps"
               % (check, corner, worst, total))
-    for corner, (early, late) in sorted(trees.items()):
+    for corner, (early, late) in sorted(trees.items() if options.stage != "floorplan" else []):
         print("clock tree at %-2s         earliest flop %.1f ps, latest %.1f ps"
               % (corner, early, late))
     print("clock gates              %d" % gates)

@@ -48,9 +48,15 @@ foreach corner $::env(CORNERS) {
   sta::redirect_string_begin
   report_clock_latency -clock [get_clocks core_clock] -scenes $corner
   set latency_text [sta::redirect_string_end]
-  if {[regexp {rise -> rise.*?\n\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency} $latency_text -> early late]} {
-    puts $report [format "tree %s %.2f %.2f" $corner $early $late]
-  } else {
+  set found 0
+  foreach line [split $latency_text "\n"] {
+    if {[regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $line -> early late]} {
+      puts $report [format "tree %s %.2f %.2f" $corner $early $late]
+      set found 1
+      break
+    }
+  }
+  if {!$found} {
     puts "corners: no clock latency at $corner"
   }
 }
