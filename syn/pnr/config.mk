@@ -61,5 +61,9 @@ export PLACE_DENSITY ?= 0.55
 # from short paths at BC (a slot map shift in the decoder, tile write data in the tables).
 export HOLD_SLACK_MARGIN ?= 10
 
+# Repair timing after CTS in the unit script, which allows more hold buffers
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(GDP_ROOT)/syn/pnr/cts_repair.tcl
+
 # Unit settings
 include $(GDP_ROOT)/syn/pnr/$(UNIT).mk
