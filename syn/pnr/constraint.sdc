@@ -26,8 +26,10 @@ lassign [dict get $trees $unit] tree_latency tree_early
 # Neighbours' clock at the ideal edge
 # One clock latency cannot differ by port, so io_clock carries none and each port delay below
 # adds the tree it counts from. One SDC serves both corners, so the WC hold check also takes the
-# BC launch, which is pessimistic there.
+# BC launch, which is pessimistic there. The latency is set to zero explicitly, so that
+# make pnr-sta can read this file over a database whose io_clock had one.
 create_clock -name io_clock -period $clk_period
+set_clock_latency -source 0 [get_clocks io_clock]
 
 # Clock uncertainty
 # Setup keeps 80 ps, about 2.5 % of the period, for the PLL's jitter and a sign-off margin.
