@@ -235,6 +235,25 @@ timed into its flops with it. Charging it at every unit boundary as well would
 take 80 ps from each unit along the ready chain (framer, merger, crossbar and
 packet pipeline), although the chain is one path of one cycle.
 
+The maximum delays count from the unit's own latest clock tree at WC, as if
+its neighbours were clocked with it. The minimum delays count from the ideal
+edge and carry the tree of the unit that launches the port. An input may change
+as early as the earliest flop of its launching unit at BC plus 20 ps of
+clock-to-output, and every output must hold until the same time for its own
+unit. Hold at a unit boundary is therefore checked at both ends, and a launch
+from a shallow tree is timed against a deeper capture. Where logic passes an
+earlier launch through a unit, the output takes that launch: the ready and idle
+chains start at the framer, and the head control carries the decoder's header
+length through the packet pipeline. The block's ports take the 130 ps of the
+interface specification.
+
+The SDC gives each unit a latest tree at WC and a lower bound on its earliest
+flop at BC, 45 % of the latest, which is the ratio the framer's tree came out
+at. ``make pnr`` reports the trees that each layout got, so you can check both
+figures. One SDC serves both corners, so the hold check at WC also takes the
+launch at BC, which is pessimistic. The flow repairs it with hold buffers, and
+``syn/pnr/cts_repair.tcl`` raises the flow's cap on them after CTS.
+
 Reduced sizes
 ~~~~~~~~~~~~~
 

@@ -6,6 +6,8 @@ requirements and the plan. Each finding below comes with the case that broke
 the plan, the fix that the design carries, and the test or run that covers it.
 Findings DR-1 to DR-11 come from the first review. SR-1 to SR-4 come from a
 second reading of the plan, and each of them held for the plan as written.
+LR-1 to LR-3 come from a review of the layout constraints and the sign-off
+checks.
 Test names are runs of ``make test`` (``top/<test>`` from ``dv/top/tests.txt``,
 ``unit/<unit>`` from ``dv/unit``). Proofs are tasks of ``make formal`` and
 cover points are bins that ``make coverage`` requires, both listed in the test
@@ -165,3 +167,32 @@ plan.
      - ``unit/apb`` (R4 boundary cases), ``top/regs`` (R4 breaks), proof
        ``apb_commit`` (a table word is written only by a COMMIT whose rules
        passed)
+   * - LR-1
+     - Hold at a unit boundary is never checked. The unit SDC launched every
+       input from this unit's own latest tree, also for hold, and gave outputs
+       a hold requirement that cannot fail. The decoder's header length leaves
+       a 300 ps tree, passes the packet pipeline as a wire and is captured in
+       the crossbar's X1 control behind a 450 ps tree, about 100 ps short of
+       hold. The block constraints let the PHV inputs change 20 ps after the
+       edge, while the unit layout timed them at 500 ps
+     - high
+     - Minimum delays count from the ideal edge. An input takes the earliest
+       BC tree of the unit that launches it, and each output must hold until
+       its own unit's figure, so both ends of a boundary are checked. Every
+       block port holds for 130 ps, as the interface specification states
+     - ``make pnr UNIT=<unit>`` of each unit laid out, with setup and hold
+       judged at both corners (results under Layout in the design document)
+   * - LR-2
+     - ``make synth`` passes whatever the setup slack, because it only checks
+       that a timing summary was printed
+     - medium
+     - ``syn/sta.tcl`` prints the worst and total setup slack at the slow
+       corner and fails when either is negative or no path is constrained
+     - ``make synth``
+   * - LR-3
+     - ``make pnr`` fails a run only on WC setup and BC hold, so a negative
+       hold slack at WC is printed and passes
+     - medium
+     - The report judges setup and hold at WC and BC, for the whole unit, the
+       clock gate enables and the named paths
+     - ``make pnr``, ``make pnr-sta``

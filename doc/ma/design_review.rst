@@ -5,7 +5,8 @@ The stage's plan was reviewed before any design work, and the review had the
 requirements, the plan, and the deparser's and parser's specifications for the
 neighbouring ports. Each finding below comes with the case that broke the
 plan, the fix that the design carries, and the test or run that covers it.
-Rows MA-1 and on were found while the stage was designed and tested. Test names
+Rows MA-1 and on were found while the stage was designed and tested, and LR-1
+and LR-2 in a review of the layout constraints and the sign-off checks. Test names
 are runs of ``make test``: ``ma/top/<test>`` from ``dv/ma/top/tests.txt`` and
 ``ma/unit/<unit>`` from ``dv/ma/unit``.
 
@@ -134,3 +135,23 @@ are runs of ``make test``: ``ma/top/<test>`` from ``dv/ma/top/tests.txt`` and
        beats a write of one in the same cycle
      - ``ma/top/err_w1c`` (a read and a write of one swept over every cycle
        around each event), ``ma/top/errors``, ``ma/top/regs``
+   * - LR-1
+     - Hold at a unit boundary is never checked. The unit SDC launched every
+       input from this unit's own latest tree, also for hold, and gave outputs
+       a hold requirement that cannot fail, so a launch from a shallow tree was
+       never timed against a deeper capture
+     - high
+     - Minimum delays count from the ideal edge. An input takes the earliest
+       BC tree of the unit that launches it, and each output must hold until
+       its own unit's figure, so both ends of a boundary are checked. Every
+       block port holds for 130 ps, as the interface specification states
+     - ``make pnr BLOCK=ma UNIT=<unit>`` of each unit laid out, with setup and
+       hold judged at both corners (results under Layout in the design
+       document)
+   * - LR-2
+     - ``make pnr`` fails a run only on WC setup and BC hold, so a negative
+       hold slack at WC is printed and passes
+     - medium
+     - The report judges setup and hold at WC and BC, for the whole unit, the
+       clock gate enables and the named paths
+     - ``make pnr BLOCK=ma``, ``make pnr-sta BLOCK=ma``
