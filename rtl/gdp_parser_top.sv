@@ -57,7 +57,6 @@ module gdp_parser_top
   logic                                    commit;
   logic       [ENTRY_IDX_W-1:0]            commit_idx;
   entry_t                                  commit_entry;
-  logic                                    commit_busy;
   logic       [ENTRY_IDX_W-1:0]            read_idx;
   entry_t                                  read_entry;
 
@@ -120,7 +119,6 @@ module gdp_parser_top
       .o_commit         (commit),
       .o_commit_idx     (commit_idx),
       .o_commit_entry   (commit_entry),
-      .i_commit_busy    (commit_busy),
       .o_read_idx       (read_idx),
       .i_read_entry     (read_entry),
       .i_ingress_idle   (ingress_idle),
@@ -214,7 +212,6 @@ module gdp_parser_top
       .i_commit      (commit),
       .i_commit_idx  (commit_idx),
       .i_commit_entry(commit_entry),
-      .o_commit_busy (commit_busy),
       .i_read_idx    (read_idx),
       .o_read_entry  (read_entry)
   );

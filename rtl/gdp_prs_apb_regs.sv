@@ -35,7 +35,6 @@ module gdp_prs_apb_regs
     output logic                     o_commit,
     output logic   [ENTRY_IDX_W-1:0] o_commit_idx,
     output entry_t                   o_commit_entry,
-    input  logic                     i_commit_busy,
     output logic   [ENTRY_IDX_W-1:0] o_read_idx,
     input  entry_t                   i_read_entry,
 
@@ -326,17 +325,15 @@ module gdp_prs_apb_regs
 
   assign merged = (read_data & ~lane_mask) | (i_pwdata & lane_mask);
 
-  // Load the response in the setup phase and wait out a pending commit
+  // Load the response in the setup phase, a COMMIT ends one cycle later
   always_comb begin
     prdata_nxt  = prdata_r;
     pready_nxt  = 1'b1;
     pslverr_nxt = pslverr_r;
     if (setup) begin
       prdata_nxt  = read_data;
-      pready_nxt  = ~commit_request & ~(readback_request & i_commit_busy);
+      pready_nxt  = ~commit_request;
       pslverr_nxt = decode_error;
-    end else if (access && !pready_r) begin
-      pready_nxt = ~i_commit_busy;
     end
   end
 
@@ -358,9 +355,10 @@ module gdp_prs_apb_regs
   assign o_pready = pready_r & i_rst_n;
   assign o_pslverr = pslverr_r;
 
-  // Sequence COMMIT and READBACK
-  assign o_commit = commit_pending_r & ~i_commit_busy;
-  assign commit_pending_nxt = setup ? commit_request : (commit_pending_r & i_commit_busy);
+  // Sequence COMMIT and READBACK. The TCAM writes the action in the cycle after the commit,
+  // which is the COMMIT's own last access cycle, so no later access meets a pending action.
+  assign o_commit = commit_pending_r;
+  assign commit_pending_nxt = setup & commit_request;
   assign entry_idx_nxt = setup ? i_pwdata[ENTRY_IDX_W-1:0] : entry_idx_r;
   assign readback_load = write_done & readback_request;
 
@@ -547,7 +545,7 @@ module gdp_prs_apb_regs
 
   property p_events_known;
     @(posedge i_clk) disable iff (!i_rst_n)
-      !$isunknown({i_pkt_in, i_phv_event, i_commit_busy});
+      !$isunknown({i_pkt_in, i_phv_event});
   endproperty
   // verilog_format: on
 
@@ -561,24 +559,30 @@ module gdp_prs_apb_regs
       i_phv_event.phv_out |-> i_phv_event.err_pkt == (|i_phv_event.cause);
   endproperty
 
-  property p_ready_when_not_busy;
-    @(posedge i_clk) disable iff (!i_rst_n) access && !o_pready && !i_commit_busy |=> o_pready;
+  property p_wait_one_cycle;
+    @(posedge i_clk) disable iff (!i_rst_n) access && !o_pready |=> o_pready;
   endproperty
 
   property p_commit_in_wait;
-    @(posedge i_clk) disable iff (!i_rst_n) o_commit |-> access && !o_pready && !i_commit_busy;
+    @(posedge i_clk) disable iff (!i_rst_n) o_commit |-> access && !o_pready;
   endproperty
 
   property p_commit_then_ready;
     @(posedge i_clk) disable iff (!i_rst_n) o_commit |=> o_pready;
   endproperty
 
+  property p_commit_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit;
+  endproperty
+
   property p_no_error_in_wait;
     @(posedge i_clk) disable iff (!i_rst_n) access && !o_pready |-> !o_pslverr;
   endproperty
 
-  property p_readback_not_busy;
-    @(posedge i_clk) disable iff (!i_rst_n) readback_load |-> !i_commit_busy;
+  property p_readback_after_action;
+    @(posedge i_clk) disable iff (!i_rst_n) readback_load |-> !$past(
+        o_commit
+    );
   endproperty
 
   property p_command_error_free;
@@ -598,16 +602,18 @@ module gdp_prs_apb_regs
   assume property (p_error_event_at_phv);
   a_error_event_has_cause :
   assume property (p_error_event_has_cause);
-  a_ready_when_not_busy :
-  assert property (p_ready_when_not_busy);
+  a_wait_one_cycle :
+  assert property (p_wait_one_cycle);
   a_commit_in_wait :
   assert property (p_commit_in_wait);
   a_commit_then_ready :
   assert property (p_commit_then_ready);
+  a_commit_spacing :
+  assert property (p_commit_spacing);
   a_no_error_in_wait :
   assert property (p_no_error_in_wait);
-  a_readback_not_busy :
-  assert property (p_readback_not_busy);
+  a_readback_after_action :
+  assert property (p_readback_after_action);
   a_command_error_free :
   assert property (p_command_error_free);
 `endif

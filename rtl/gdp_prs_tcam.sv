@@ -17,7 +17,6 @@ module gdp_prs_tcam
     input  logic                     i_commit,
     input  logic   [ENTRY_IDX_W-1:0] i_commit_idx,
     input  entry_t                   i_commit_entry,
-    output logic                     o_commit_busy,
     input  logic   [ENTRY_IDX_W-1:0] i_read_idx,
     output entry_t                   o_read_entry
 );
@@ -38,11 +37,18 @@ module gdp_prs_tcam
 
   // Pending action
   logic                                       pending_r;
-  logic                                       pending_nxt;
   logic                                       pending_write;
   logic    [ENTRY_IDX_W-1:0]                  pending_idx_r;
   action_t                                    pending_action_r;
   logic                                       pending_clk;
+
+  // Held actions
+  logic                                       freeze_r;
+  logic                                       freeze_nxt;
+  logic                                       hold_load;
+  logic                                       hold_clk;
+  action_t [ NUM_STAGES-1:0]                  resolved;
+  action_t [ NUM_STAGES-1:0]                  hold_action_r;
 
   // Lookups
   logic    [ NUM_STAGES-1:0][NUM_ENTRIES-1:0] match;
@@ -54,7 +60,7 @@ module gdp_prs_tcam
   logic    [NUM_ENTRIES-1:0]                  read_select;
 
   // Select the writes. Reset keeps the contents, so no write lands in a reset cycle.
-  assign pending_write = pending_r & i_advance & i_rst_n;
+  assign pending_write = pending_r & i_rst_n;
 
   for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_entry
     logic    [KEY_W-1:0] value_r;
@@ -71,7 +77,7 @@ module gdp_prs_tcam
         .o_gclk       (entry_clk[entry])
     );
 
-    // Write the key half with the request and the action on the next advance
+    // Write the key half with the request and the action one cycle later
     always_ff @(posedge entry_clk[entry]) begin
       if (key_write[entry]) begin
         value_r <= i_commit_entry.value;
@@ -105,14 +111,12 @@ module gdp_prs_tcam
     end
   end
 
-  // Hold the action until the pipeline advances
-  assign pending_nxt = i_commit | (pending_r & ~i_advance);
-
+  // Keep the action for one cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= 1'b0;
     end else begin
-      pending_r <= pending_nxt;
+      pending_r <= i_commit;
     end
   end
 
@@ -128,10 +132,8 @@ module gdp_prs_tcam
     pending_action_r <= i_commit_entry.action;
   end
 
-  assign o_commit_busy = pending_r;
-
   // Split each ternary bit into the key value that mismatches it
-  assign care_one = value & mask;
+  assign care_one  = value & mask;
   assign care_zero = ~value & mask;
 
   // Compare every key with every entry
@@ -177,13 +179,39 @@ module gdp_prs_tcam
 
     // Mux the action with the one-hot select
     always_comb begin
-      o_action[port] = '0;
+      resolved[port] = '0;
       for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-        o_action[port] = o_action[port] | (action[entry] & {ACTION_W{first[port][entry]}});
+        resolved[port] = resolved[port] | (action[entry] & {ACTION_W{first[port][entry]}});
       end
     end
 
+    assign o_action[port] = freeze_r ? hold_action_r[port] : resolved[port];
     assign o_hit[port] = upto[PREFIX_LEVELS][NUM_ENTRIES-1];
+  end
+
+  // Freeze the resolved actions when an action lands in a stall. The match registers still
+  // hold the compare against the old entry then, so the live select would mix old and new.
+  // The hit needs no copy, because it comes from the match registers alone.
+  assign hold_load  = pending_write & ~i_advance & ~freeze_r;
+  assign freeze_nxt = ~i_advance & (pending_r | freeze_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freeze_r <= 1'b0;
+    end else begin
+      freeze_r <= freeze_nxt;
+    end
+  end
+
+  gdp_clock_gate u_hold_gate (
+      .i_clk        (i_clk),
+      .i_enable     (hold_load),
+      .i_test_enable(i_test_enable),
+      .o_gclk       (hold_clk)
+  );
+
+  always_ff @(posedge hold_clk) begin
+    hold_action_r <= resolved;
   end
 
   // Read the entry for READBACK
@@ -226,19 +254,31 @@ module gdp_prs_tcam
   endproperty
 
   property p_no_commit_while_busy;
-    @(posedge i_clk) disable iff (!i_rst_n) o_commit_busy |-> !i_commit;
+    @(posedge i_clk) disable iff (!i_rst_n) pending_r |-> !i_commit;
   endproperty
 
   property p_commit_then_busy;
-    @(posedge i_clk) disable iff (!i_rst_n) i_commit |=> o_commit_busy;
+    @(posedge i_clk) disable iff (!i_rst_n) i_commit |=> pending_r;
   endproperty
 
-  property p_busy_ends_on_advance;
-    @(posedge i_clk) disable iff (!i_rst_n) o_commit_busy && i_advance |=> !o_commit_busy;
+  property p_busy_one_cycle;
+    @(posedge i_clk) disable iff (!i_rst_n) pending_r |=> !pending_r;
   endproperty
 
-  property p_busy_holds_in_stall;
-    @(posedge i_clk) disable iff (!i_rst_n) o_commit_busy && !i_advance |=> o_commit_busy;
+  property p_action_after_key;
+    @(posedge i_clk) disable iff (!i_rst_n) pending_r |-> action_write[pending_idx_r];
+  endproperty
+
+  property p_freeze_after_stalled_write;
+    @(posedge i_clk) disable iff (!i_rst_n) $rose(
+        freeze_r
+    ) |-> $past(
+        pending_r && !i_advance
+    );
+  endproperty
+
+  property p_freeze_ends_on_advance;
+    @(posedge i_clk) disable iff (!i_rst_n) i_advance |=> !freeze_r;
   endproperty
 
   property p_one_entry_written;
@@ -269,10 +309,14 @@ module gdp_prs_tcam
   assume property (p_read_idx_known);
   a_commit_then_busy :
   assert property (p_commit_then_busy);
-  a_busy_ends_on_advance :
-  assert property (p_busy_ends_on_advance);
-  a_busy_holds_in_stall :
-  assert property (p_busy_holds_in_stall);
+  a_busy_one_cycle :
+  assert property (p_busy_one_cycle);
+  a_action_after_key :
+  assert property (p_action_after_key);
+  a_freeze_after_stalled_write :
+  assert property (p_freeze_after_stalled_write);
+  a_freeze_ends_on_advance :
+  assert property (p_freeze_ends_on_advance);
   a_one_entry_written :
   assert property (p_one_entry_written);
   a_no_key_and_action_write :
@@ -301,8 +345,18 @@ module gdp_prs_tcam
     assert property (p_first_one_hot);
     a_first_is_lowest :
     assert property (p_first_is_lowest);
+    property p_resolve_held_in_stall;
+      @(posedge i_clk) disable iff (!i_rst_n) !i_advance |=> $stable(
+          o_hit[port]
+      ) && $stable(
+          o_action[port]
+      );
+    endproperty
+
     a_match_held_in_stall :
     assert property (p_match_held_in_stall);
+    a_resolve_held_in_stall :
+    assert property (p_resolve_held_in_stall);
   end
 `endif
 

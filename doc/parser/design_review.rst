@@ -97,9 +97,10 @@ design carries, and the test or run that covers it. Test names are runs of
 Found during design
 -------------------
 
-Three faults of the plan were found while the units were designed, each with
-a failing case. They change the architecture, and they have not had a review
-of their own.
+Three faults of the plan were found while the units were designed, and a
+fourth, in the fix of PD-2, by reading the RTL. Each comes with a failing
+case. They change the architecture, and they have not had a review of their
+own.
 
 .. list-table::
    :header-rows: 1
@@ -125,11 +126,11 @@ of their own.
        and a COMMIT to that entry lands before the resolve: the lookup would
        read the new action with the old match
      - high
-     - The TCAM writes a committed action at the end of the first cycle after
-       the value write in which the pipeline advances, and a later COMMIT or
-       READBACK waits for it
-     - The stalled commit cases of ``parser/unit/stage``,
-       ``parser/unit/apb``, ``parser/top/commit_live``
+     - The TCAM writes a committed action one cycle after its value. When
+       that write falls in a stall, the TCAM holds its resolved actions until
+       the pipeline advances and the match registers load the new compare
+     - The commit and stall commit cases of ``parser/unit/stage``,
+       ``parser/top/commit_live``
    * - PD-3
      - Turns every two cycles take packets in pairs one cycle apart in each
        stage, so extraction would see an X and a Y packet in adjacent cycles
@@ -139,3 +140,18 @@ of their own.
        every two cycles and both turns have the same latency
      - ``parser/unit/stage``, ``parser/unit/extract``,
        ``parser/top/latency``
+   * - PD-4
+     - With the action of PD-2 written only when the pipeline advances, a
+       COMMIT followed by a COMMIT or READBACK while the PHV port stalls a
+       full pipeline holds ``o_pready`` low for as long as the port stalls.
+       Software stalls the port whenever it clears a downstream block's
+       ENABLE, and the three blocks share one APB master, so the register
+       bus hangs
+     - high
+     - The action is written one cycle after the value whatever the pipeline
+       does, which is the COMMIT's own second access cycle, so no access
+       waits. COMMIT takes two access cycles and READBACK one. A stall that
+       meets the action write holds the resolved actions as in PD-2
+     - ``parser/top/cmd_stall``, ``parser/top/readback_wait``,
+       ``parser/top/gen_change``, the stall commit cases of
+       ``parser/unit/stage``, ``parser/unit/apb``

@@ -495,8 +495,8 @@ Register map
 Registers are 32 bits wide. The block decodes an access in its setup phase
 and drives ``o_prdata``, ``o_pready`` and ``o_pslverr`` from registers in the
 access phase. Every access completes in its first access cycle, with
-``o_pready`` high, except a COMMIT write with ``i_pstrb[0]`` set, and a COMMIT
-or READBACK that waits for an earlier COMMIT (see Parse graph entries).
+``o_pready`` high, except a COMMIT write with ``i_pstrb[0]`` set, which
+completes in its second (see Parse graph entries).
 
 .. list-table::
    :header-rows: 1
@@ -667,23 +667,17 @@ Parse graph entries
 ~~~~~~~~~~~~~~~~~~~
 
 To load an entry, you write the staging registers (STAGE_VALUE0 to
-STAGE_ACTION3) and then write COMMIT with the entry number. COMMIT takes at
-least two access cycles, with ``o_pready`` low in the first. The entry's value,
-mask and valid bit are written at the end of the first access cycle and its
-action at the end of the first later cycle in which the parse pipeline
-advances. A lookup that compares its key in or before the first access cycle
-sees the old entry whole, and a lookup that compares later sees the new entry
-whole.
+STAGE_ACTION3) and then write COMMIT with the entry number. COMMIT takes two
+access cycles, with ``o_pready`` low in the first and high in the second,
+whatever the PHV port and the parse pipeline do. The entry's value, mask and
+valid bit are written at the end of the first access cycle and its action at
+the end of the second. A lookup that compares its key in or before the first
+access cycle sees the old entry whole, and a lookup that compares later sees
+the new entry whole. This holds as well when a stall keeps a lookup between
+its compare and its action read while the entry is written.
 
 READBACK loads the entry's value, mask, valid bit and action into the staging
-registers at the end of its access cycle. It completes in one access cycle.
-
-A COMMIT or READBACK that starts while an earlier COMMIT's action is not yet
-written holds ``o_pready`` low until it is. A waiting COMMIT then writes the
-value, mask and valid bit at the end of the first access cycle after the
-action is written, and ends one cycle later. A waiting READBACK loads the
-staging registers and ends in the first access cycle after the action is
-written. This wait happens only while a stalled PHV port holds the pipeline.
+registers at the end of its access cycle, and completes in one access cycle.
 
 Sampling
 ~~~~~~~~
@@ -729,7 +723,8 @@ Requests that meet
      - Outcome
    * - Lookup compare and the first access cycle of a COMMIT to its entry
      - The lookup sees the old entry
-   * - Lookup action read and a COMMIT action write to its entry
+   * - Lookup action read and the second access cycle of a COMMIT to its
+       entry
      - The lookup sees the entry it compared with
    * - Turn and an access cycle of a START, START_OFFSETS or PROGS write
      - The packet samples the old values

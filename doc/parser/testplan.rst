@@ -49,10 +49,9 @@ cycle:
   on the packet output.
 
 Every APB access is checked as it completes. ``o_pslverr`` must match the
-register map, a COMMIT with ``i_pstrb[0]`` set must take at least two access
-cycles, every other access one (apart from the READBACK that
-``readback_wait`` makes wait), and a read of a register whose value the model
-knows must return it.
+register map, a COMMIT with ``i_pstrb[0]`` set must take exactly two access
+cycles, every other access one, and a read of a register whose value the
+model knows must return it.
 
 Unit tests
 ----------
@@ -69,7 +68,8 @@ Unit tests
        reset values, round trips with strobes, error responses, W1C and the
        counters with events in the setup and access cycles, STATUS from the
        busy and old-generation inputs, START and START_OFFSETS, COMMIT and
-       READBACK with and without a busy TCAM, and back-to-back accesses
+       READBACK timing, also in the first setup cycle after a COMMIT, and
+       back-to-back accesses
      - 1
    * - ``csum``
      - ``gdp_prs_csum`` against C, m and ODD computed word by word from the
@@ -95,7 +95,9 @@ Unit tests
      - 1
    * - ``stage``
      - One ``gdp_prs_stage`` with a TCAM model, X and Y packets with their
-       expected parse and COMMITs placed around single lookups
+       expected parse and COMMITs placed around single lookups, also in
+       stalls that hold the lookup between its compare and its resolve, two
+       COMMITs in one stall and a COMMIT in the cycle a stall ends
      - 1
 
 Top-level tests
@@ -180,8 +182,8 @@ Top-level tests
    * - ``gen_change``
      - The graph change of the specification while the PHV port is held:
        COMMIT of a generation-1 entry, START, DRAIN polled until clear, a
-       second COMMIT that waits for the first one's action, and the old
-       entry removed. No packet may show the old graph after one shows the
+       second COMMIT that must end in two access cycles while the port is
+       still held, and the old entry removed. No packet may show the old graph after one shows the
        new
      - 1 to 3
    * - ``enable``
@@ -207,10 +209,11 @@ Top-level tests
        ``i_pstrb[0]``, and READBACK of committed entries
      - 1, 2
    * - ``readback_wait``
-     - Two rounds of a COMMIT while the held PHV port stalls the pipeline,
-       then a READBACK of the same entry. The READBACK must hold
-       ``o_pready`` low until the port is released and the pipeline moves,
-       and the staging registers must then read the committed entry
+     - Two rounds of two COMMITs while the held PHV port stalls the
+       pipeline, then a READBACK of the first entry in the first setup cycle
+       after the second COMMIT. The READBACK must end in one access cycle
+       while the port is still held, and the staging registers must then
+       read the committed entry
      - 1, 2
 
 Formal proofs
@@ -352,7 +355,8 @@ handshake. Every bin must be hit.
        holds through it, so phases 0 and 2 have no bin
      - Stalled cycle
    * - ``cg_stall.cp_commit_held``
-     - A stall while a COMMIT's action waits to be written
+     - A stall in which the TCAM holds its resolved actions, because a
+       COMMIT's action was written during the stall
      - Stalled cycle
    * - ``cg_commit.cp_cycle``
      - A COMMIT that meets a lookup on its entry: the first access cycle is
@@ -366,9 +370,9 @@ handshake. Every bin must be hit.
    * - ``cg_commit.x_cycle_turn``
      - ``cp_cycle`` crossed with ``cp_turn``, 4 bins
      - COMMIT write
-   * - ``cg_wait.cp_command``
-     - A COMMIT access cycle and a READBACK access cycle with ``o_pready``
-       low because an earlier COMMIT's action is still pending
+   * - ``cg_frozen.cp_command``
+     - A COMMIT access cycle and a READBACK access cycle while the TCAM
+       holds its resolved actions over an earlier COMMIT in the same stall
      - APB access cycle
    * - ``cg_parse.cp_lookups``
      - Headers taken by a parse: none, one, 2 to 9 and ten

@@ -13,7 +13,6 @@ module gdp_prs_apb_regs_formal
     input logic       [APB_DATA_W-1:0] i_pwdata,
     input logic       [           3:0] i_pstrb,
     input logic       [           2:0] i_pprot,
-    input logic                        i_commit_busy,
     input entry_t                      i_read_entry,
     input logic                        i_ingress_idle,
     input logic       [NUM_STAGES-1:0] i_stage_busy,
@@ -23,8 +22,7 @@ module gdp_prs_apb_regs_formal
     input logic                        i_ingress_old_gen,
     input logic       [NUM_STAGES-1:0] i_old_gen,
     input logic                        i_pkt_in,
-    input prs_event_t                  i_phv_event,
-    input logic                        i_action_write
+    input prs_event_t                  i_phv_event
 );
 
   localparam logic [APB_ADDR_W-3:0] REG_COMMIT = 10'h010;
@@ -41,10 +39,7 @@ module gdp_prs_apb_regs_formal
   logic                       started_r = 1'b0;
   logic                       setup_r;
   logic                       waiting_r;
-  logic                       action_pending_r;
-  logic                       busy_r;
-  logic                       commit_r;
-  logic                       ready_next_r;
+  logic     [            2:0] commit_r;
   logic     [            1:0] commits_r;
   logic                       access;
   logic                       done;
@@ -78,13 +73,19 @@ module gdp_prs_apb_regs_formal
       && i_paddr[APB_ADDR_W-1:2] == REG_READBACK;
 
   always_ff @(posedge i_clk) begin
-    started_r    <= 1'b1;
-    setup_r      <= i_rst_n & i_psel & ~i_penable;
-    waiting_r    <= i_rst_n & access & ~o_pready;
-    request_r    <= request;
-    busy_r       <= i_rst_n & i_commit_busy;
-    commit_r     <= i_rst_n & o_commit;
-    ready_next_r <= i_rst_n & access & ~o_pready & ~i_commit_busy;
+    started_r <= 1'b1;
+    setup_r   <= i_rst_n & i_psel & ~i_penable;
+    waiting_r <= i_rst_n & access & ~o_pready;
+    request_r <= request;
+  end
+
+  // Keep the last three commit cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_r <= '0;
+    end else begin
+      commit_r <= {commit_r[1:0], o_commit};
+    end
   end
 
   // Count the commits of the transfer in progress
@@ -96,16 +97,7 @@ module gdp_prs_apb_regs_formal
     end
   end
 
-  // Keep the TCAM busy from the cycle after a commit until its action is written
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      action_pending_r <= 1'b0;
-    end else begin
-      action_pending_r <= o_commit | (action_pending_r & ~i_action_write);
-    end
-  end
-
-  // Start in reset, follow the APB master rules and the TCAM's busy
+  // Start in reset and follow the APB master rules
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
       m_reset_first : assume (!i_rst_n);
@@ -114,7 +106,6 @@ module gdp_prs_apb_regs_formal
       m_idle_in_reset : assume (!i_psel);
     end
     m_enable_selected : assume (!i_penable || i_psel);
-    m_busy : assume (i_commit_busy == action_pending_r);
     if (started_r && i_rst_n) begin
       m_access_after_setup : assume (!access || setup_r || waiting_r);
       m_setup_then_access : assume (!setup_r || (access && request == request_r));
@@ -125,26 +116,24 @@ module gdp_prs_apb_regs_formal
   // Check the properties
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
-      a_commit_not_busy : assert (!(o_commit && i_commit_busy));
+      a_commit_spacing : assert (!(o_commit && |commit_r[1:0]));
       a_commit_in_access : assert (!o_commit || (commit_access && !o_pready));
-      a_commit_ends : assert (!commit_r || o_pready);
+      a_commit_ends : assert (!commit_r[0] || o_pready);
       a_commit_first_wait : assert (!(first_access && commit_access && o_pready));
       a_commit_once : assert (!done || commits_r == 2'(commit_access));
-      a_commit_prompt :
-      assert (!(commit_access && !o_pready && !i_commit_busy && commits_r == '0) || o_commit);
+      a_commit_prompt : assert (!(first_access && commit_access) || o_commit);
       a_commit_index : assert (!o_commit || o_commit_idx == i_pwdata[ENTRY_IDX_W-1:0]);
-      a_readback_after_action : assert (!(done && readback_access && busy_r));
-      a_wait_cause :
-      assert (!(access && !o_pready) || commit_access || (readback_access && busy_r));
-      a_wait_ends : assert (!ready_next_r || o_pready);
+      a_readback_after_action : assert (!(done && readback_access && commit_r[0]));
+      a_wait_cause : assert (!(access && !o_pready) || (commit_access && first_access));
+      a_wait_ends : assert (!waiting_r || o_pready);
     end
   end
 
-  // Reach a COMMIT and a READBACK that wait for an earlier COMMIT's action
+  // Reach a COMMIT and a READBACK at the earliest cycle after an earlier COMMIT
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
-      c_commit_waits : cover (o_commit && commits_r == '0 && busy_r);
-      c_readback_waits : cover (done && readback_access && setup_r == 1'b0 && commit_r == 1'b0);
+      c_commit_after_commit : cover (o_commit && commit_r[2]);
+      c_readback_after_commit : cover (done && readback_access && commit_r[2]);
     end
   end
 

@@ -32,7 +32,6 @@ module gdp_prs_drain_formal
     input logic                        i_out_busy,
     input logic       [NUM_STAGES-1:0] i_hit,
     input action_t    [NUM_STAGES-1:0] i_action,
-    input logic                        i_commit_busy,
     input entry_t                      i_read_entry,
     input prs_event_t                  i_phv_event
 );
@@ -113,7 +112,6 @@ module gdp_prs_drain_formal
       .o_commit         (commit),
       .o_commit_idx     (commit_idx),
       .o_commit_entry   (commit_entry),
-      .i_commit_busy    (i_commit_busy),
       .o_read_idx       (read_idx),
       .i_read_entry     (i_read_entry),
       .i_ingress_idle   (ingress_idle),

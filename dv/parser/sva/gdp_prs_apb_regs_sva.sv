@@ -14,8 +14,7 @@ module gdp_prs_apb_regs_sva
     input logic [            3:0] i_pstrb,
     input logic                   i_pready,
     input logic                   i_commit,
-    input logic [ENTRY_IDX_W-1:0] i_commit_idx,
-    input logic                   i_commit_busy
+    input logic [ENTRY_IDX_W-1:0] i_commit_idx
 );
 
   localparam logic [APB_ADDR_W-3:0] REG_COMMIT = 10'h010;
@@ -23,6 +22,8 @@ module gdp_prs_apb_regs_sva
 
   logic       access;
   logic       done;
+  logic       setup_r;
+  logic       first_access;
   logic       commit_access;
   logic       readback_access;
   logic [1:0] commits_r;
@@ -30,9 +31,15 @@ module gdp_prs_apb_regs_sva
   // Decode the transfer in progress
   assign access = i_psel & i_penable;
   assign done = access & i_pready;
+  assign first_access = access & setup_r;
   assign commit_access = access && i_pwrite && i_pstrb[0] && i_paddr[APB_ADDR_W-1:2] == REG_COMMIT;
   assign readback_access = access && i_pwrite && i_pstrb[0]
       && i_paddr[APB_ADDR_W-1:2] == REG_READBACK;
+
+  // Mark the setup cycle
+  always_ff @(posedge i_clk) begin
+    setup_r <= i_rst_n & i_psel & ~i_penable;
+  end
 
   // Count the commits of the transfer in progress
   always_ff @(posedge i_clk) begin
@@ -43,59 +50,47 @@ module gdp_prs_apb_regs_sva
     end
   end
 
-  // Check the TCAM's busy window
-  a_busy_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |=> i_commit_busy);
-  a_busy_from_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_busy |-> $past(
-      i_commit || i_commit_busy
-  ));
+  // Keep commits apart for the TCAM's one pending action
+  a_commit_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |=> !i_commit);
 
   // Check the properties
-  a_commit_not_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !i_commit_busy);
   a_commit_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> commit_access && !i_pready);
   a_commit_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |=> i_pready);
   a_commit_first_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_access && $past(
-      i_psel && !i_penable
-  ) |-> !i_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_access && first_access |-> !i_pready);
   a_commit_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done |-> commits_r == 2'(commit_access));
   a_commit_prompt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      commit_access && !i_pready && !i_commit_busy && commits_r == '0 |-> i_commit);
+      commit_access && first_access |-> i_commit);
   a_commit_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_commit |-> i_commit_idx == i_pwdata[ENTRY_IDX_W-1:0]);
   a_readback_after_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done && readback_access |-> !$past(
-      i_commit_busy
+      i_commit
   ));
   a_wait_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access && !i_pready |-> commit_access || (readback_access && $past(
-      i_commit_busy
-  )));
+      access && !i_pready |-> commit_access && first_access);
   a_wait_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access && !i_pready && !i_commit_busy |=> i_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && !i_pready |=> i_pready);
 
 endmodule
 
 bind gdp_prs_apb_regs gdp_prs_apb_regs_sva u_apb_regs_sva (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_psel       (i_psel),
-    .i_penable    (i_penable),
-    .i_pwrite     (i_pwrite),
-    .i_paddr      (i_paddr),
-    .i_pwdata     (i_pwdata),
-    .i_pstrb      (i_pstrb),
-    .i_pready     (o_pready),
-    .i_commit     (o_commit),
-    .i_commit_idx (o_commit_idx),
-    .i_commit_busy(i_commit_busy)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_psel      (i_psel),
+    .i_penable   (i_penable),
+    .i_pwrite    (i_pwrite),
+    .i_paddr     (i_paddr),
+    .i_pwdata    (i_pwdata),
+    .i_pstrb     (i_pstrb),
+    .i_pready    (o_pready),
+    .i_commit    (o_commit),
+    .i_commit_idx(o_commit_idx)
 );

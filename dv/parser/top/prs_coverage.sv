@@ -53,8 +53,8 @@ module prs_coverage;
     x_cycle_turn: cross cp_cycle, cp_turn;
   endgroup
 
-  // One sample per APB access cycle that waits for a COMMIT's action
-  covergroup cg_wait with function sample (int command);
+  // One sample per COMMIT or READBACK access cycle while the TCAM holds its resolved actions
+  covergroup cg_frozen with function sample (int command);
     cp_command: coverpoint command {bins commit = {0}; bins readback = {1};}
   endgroup
 
@@ -100,7 +100,7 @@ module prs_coverage;
   cg_turn                    turn_cg = new();
   cg_stall                   stall_cg = new();
   cg_commit                  commit_cg = new();
-  cg_wait                    wait_cg = new();
+  cg_frozen                  frozen_cg = new();
   cg_parse                   parse_cg = new();
   cg_phv                     phv_cg = new();
 
@@ -206,7 +206,7 @@ module prs_coverage;
       end
 
       if (!tb_parser.dut.advance) begin
-        stall_cg.sample(int'(tb_parser.dut.phase), tb_parser.dut.commit_busy);
+        stall_cg.sample(int'(tb_parser.dut.phase), tb_parser.dut.u_tcam.freeze_r);
       end
 
       // Lookups that meet a COMMIT
@@ -215,9 +215,9 @@ module prs_coverage;
         if (resolve_meets[stage]) commit_cg.sample(1, resolve_x[stage] ? 0 : 1);
       end
       if (tb_parser.bus.psel && tb_parser.bus.penable && tb_parser.bus.pwrite &&
-          tb_parser.bus.pstrb[0] && tb_parser.dut.commit_busy && !tb_parser.bus.pready) begin
-        if (tb_parser.bus.paddr[11:2] == 10'h010) wait_cg.sample(0);
-        if (tb_parser.bus.paddr[11:2] == 10'h011) wait_cg.sample(1);
+          tb_parser.bus.pstrb[0] && tb_parser.dut.u_tcam.freeze_r) begin
+        if (tb_parser.bus.paddr[11:2] == 10'h010) frozen_cg.sample(0);
+        if (tb_parser.bus.paddr[11:2] == 10'h011) frozen_cg.sample(1);
       end
 
       if (last_parse.valid && tb_parser.dut.advance) sample_parse(last_parse);

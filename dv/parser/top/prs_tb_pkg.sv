@@ -682,7 +682,6 @@ package prs_tb_pkg;
     int            last_done;
     bit            enable;
     int            enable_cycle;
-    bit            long_commit;
 
     function new(virtual prs_if vif, prs_source source, prs_phv_sink phv);
       this.vif = vif;
@@ -827,12 +826,11 @@ package prs_tb_pkg;
               ));
       end
       if (a == REG_COMMIT && strobe[0]) begin
-        if (last_cycles < 2) begin
+        if (last_cycles != 2 && last_cycles < max_wait) begin
           tally(1'b0, $sformatf(
-                "COMMIT to entry %0d completed in %0d access cycle", data[5:0], last_cycles));
+                "COMMIT to entry %0d completed in %0d access cycles", data[5:0], last_cycles));
         end
-      end else if (!(a == REG_READBACK && strobe[0] && long_commit) && last_cycles != 1 &&
-                   last_cycles < max_wait) begin
+      end else if (last_cycles != 1 && last_cycles < max_wait) begin
         tally(1'b0, $sformatf("APB write %03x took %0d access cycles", addr, last_cycles));
       end
       if (!error && !expect_error) applied(addr, data, strobe);

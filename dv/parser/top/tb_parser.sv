@@ -1237,7 +1237,7 @@ module tb_parser;
       bench.step(20);
     end
 
-    // A second COMMIT waits for the first one's action, which waits for the pipeline
+    // A second COMMIT ends while the pipeline is still held
     bench.apb.write(REG_STAGE_VALID, 32'h0);
     fork
       begin
@@ -1248,14 +1248,14 @@ module tb_parser;
       end
     join_none
     bench.apb.write(REG_COMMIT, 11);
-    tally(bench.apb.last_done > release_cycle && release_cycle > 0, $sformatf(
-          "gen_change: second COMMIT under a held pipeline done in cycle %0d, PHV port released in %0d",
+    tally(bench.apb.last_cycles == 2 && release_cycle == 0, $sformatf(
+          "gen_change: second COMMIT under a held pipeline took %0d access cycles, done in cycle %0d, PHV port released in %0d",
+          bench.apb.last_cycles,
           bench.apb.last_done,
           release_cycle
           ));
-    $display(
-        "gen_change [cycle %0d] second COMMIT took %0d access cycles, PHV port released in %0d",
-        now_cycle, bench.apb.last_cycles, release_cycle);
+    $display("gen_change [cycle %0d] second COMMIT took %0d access cycles with the PHV port held",
+             now_cycle, bench.apb.last_cycles);
 
     // Poll until DRAIN clears
     while (bench.phv.ready.hold) bench.step(1);
@@ -1709,7 +1709,7 @@ module tb_parser;
     bench.check_idle();
   endtask
 
-  // READBACK that waits for a COMMIT's action while the PHV port holds the pipeline
+  // READBACK right after a COMMIT while the PHV port holds the pipeline
   task automatic test_readback_wait();
     bit [11:0] staging[] = '{
         REG_STAGE_VALUE0,
@@ -1729,6 +1729,7 @@ module tb_parser;
     bench.set_rates(10, 100, 100);
     for (int round = 0; round < 2; round++) begin
       int entry = urange(40, 63);
+      int other = (entry == 63) ? 40 : entry + 1;
       int release_cycle = 0;
 
       // Fill the block while the PHV port is held
@@ -1738,7 +1739,7 @@ module tb_parser;
       $display("readback_wait [cycle %0d] round %0d, %0d PHVs held, entry %0d", now_cycle, round,
                bench.phv.pending.size(), entry);
 
-      // Commit an entry that matches nothing, then scramble the staging registers
+      // Commit two entries that match nothing, with the staging registers scrambled between
       foreach (staging[i]) begin
         bit [31:0] data = (staging[i] == REG_STAGE_VALID) ? 32'h0 : $urandom;
         bench.apb.write(staging[i], data);
@@ -1746,8 +1747,9 @@ module tb_parser;
       end
       bench.apb.write(REG_COMMIT, entry);
       foreach (staging[i]) if (staging[i] != REG_STAGE_VALID) bench.apb.write(staging[i], $urandom);
+      bench.apb.write(REG_COMMIT, other);
 
-      // READBACK waits until the pipeline moves and the action is written
+      // READBACK right after the second COMMIT ends in one access cycle with the pipeline held
       fork
         begin
           bench.step(60);
@@ -1756,24 +1758,20 @@ module tb_parser;
           bench.phv.ready.set_random(70);
         end
       join_none
-      bench.apb.long_commit = 1'b1;
       bench.apb.write(REG_READBACK, entry);
-      bench.apb.long_commit = 1'b0;
-      tally(bench.apb.last_cycles > 1 && bench.apb.last_done > release_cycle && release_cycle > 0,
-            $sformatf(
-            "readback_wait: READBACK done in cycle %0d after %0d access cycles, PHV port released in %0d",
-            bench.apb.last_done,
+      tally(bench.apb.last_cycles == 1 && release_cycle == 0, $sformatf(
+            "readback_wait: READBACK took %0d access cycles, done in cycle %0d, PHV port released in %0d",
             bench.apb.last_cycles,
+            bench.apb.last_done,
             release_cycle
             ));
-      $display(
-          "readback_wait [cycle %0d] READBACK took %0d access cycles, PHV port released in %0d",
-          now_cycle, bench.apb.last_cycles, release_cycle);
+      $display("readback_wait [cycle %0d] READBACK took %0d access cycles with the PHV port held",
+               now_cycle, bench.apb.last_cycles);
 
       // Staging holds the committed entry again
       foreach (staging[i]) begin
         bench.apb.read_check(staging[i], committed[staging[i]], '1, $sformatf(
-                             "after a waiting READBACK of entry %0d", entry));
+                             "after a READBACK of entry %0d", entry));
       end
       while (bench.phv.ready.hold) bench.step(1);
       bench.drain();

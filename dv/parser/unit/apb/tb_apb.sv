@@ -81,7 +81,6 @@ module tb_apb;
   logic                               o_commit;
   logic       [ENTRY_IDX_W-1:0]       o_commit_idx;
   entry_t                             o_commit_entry;
-  logic                               i_commit_busy;
   logic       [ENTRY_IDX_W-1:0]       o_read_idx;
   entry_t                             i_read_entry;
   logic                               i_ingress_idle;
@@ -94,12 +93,11 @@ module tb_apb;
   logic                               i_pkt_in;
   prs_event_t                         i_phv_event;
 
-  // TCAM stand-in
+  // TCAM stand-in, which writes the action one cycle after the key
   entry_t                             tcam                [NUM_ENTRIES];
   logic                               tcam_pending;
   logic       [ENTRY_IDX_W-1:0]       tcam_pending_idx;
   action_t                            tcam_pending_action;
-  logic                               advance;
 
   // Specification model
   logic       [           31:0]       image               [logic         [11:0]];
@@ -125,7 +123,8 @@ module tb_apb;
   bit                                 commit_seen;
   int                                 commit_cycle;
   int                                 access_cycle;
-  int                                 last_busy_cycle;
+  int                                 last_commit_done;
+  int                                 cycle;
   int                                 passed;
   int                                 failed;
 
@@ -305,7 +304,7 @@ module tb_apb;
     i_pwdata = bus_pwdata;
     i_pstrb = bus_pstrb;
     i_pprot = 3'($urandom);
-    i_commit_busy = tcam_pending;
+    cycle++;
 
     // Draw the events
     i_pkt_in = 1'b0;
@@ -344,17 +343,17 @@ module tb_apb;
     is_readback = bus_psel && bus_penable && command && ({bus_paddr[11:2], 2'b00} == A_READBACK);
     complete = bus_psel && bus_penable && o_pready;
     if (bus_psel && bus_penable) access_cycle++;
-    if (i_commit_busy) last_busy_cycle = access_cycle;
 
     // Check the commit pulse
     if (o_commit) begin
-      check(is_commit && !o_pready && !i_commit_busy && !commit_seen, "commit pulse placement");
+      check(is_commit && !o_pready && access_cycle == 1 && !commit_seen, "commit pulse placement");
       check(o_commit_idx === bus_pwdata[5:0], "commit index");
       check(o_commit_entry === staged_entry(), "commit entry");
+      check(!tcam_pending, "commit in the cycle after a commit");
       commit_seen  = 1'b1;
       commit_cycle = access_cycle;
-    end else if (is_commit && !commit_seen && !i_commit_busy) begin
-      check(1'b0, "commit not issued in an access cycle with the TCAM free");
+    end else if (is_commit && !commit_seen) begin
+      check(1'b0, "COMMIT not issued in its first access cycle");
     end
 
     // Check the response
@@ -368,9 +367,11 @@ module tb_apb;
       if (is_commit) begin
         check(commit_seen && access_cycle == commit_cycle + 1, $sformatf(
               "COMMIT ready %0d cycles after the pulse", access_cycle - commit_cycle));
+        last_commit_done = cycle;
       end
       if (is_readback) begin
-        check(access_cycle <= last_busy_cycle + 2, "READBACK ready late after the wait");
+        check(access_cycle == 1, $sformatf("READBACK ready in access cycle %0d", access_cycle));
+        check(!tcam_pending, "READBACK loads while a COMMIT's action is pending");
       end
     end
 
@@ -397,7 +398,7 @@ module tb_apb;
     err_status = (err_status & ~{26'd0, err_clear}) | {26'd0, i_phv_event.cause};
 
     // Step the TCAM stand-in
-    if (tcam_pending && advance) begin
+    if (tcam_pending) begin
       tcam[tcam_pending_idx].action = tcam_pending_action;
       tcam_pending = 1'b0;
     end
@@ -422,7 +423,6 @@ module tb_apb;
     bus_pstrb = write ? strobe : 4'h0;
     commit_seen = 1'b0;
     access_cycle = 0;
-    last_busy_cycle = 0;
     step(1'b1);
 
     bus_penable = 1'b1;
@@ -588,42 +588,38 @@ module tb_apb;
   endtask
 
   task automatic test_commit();
-    int cycles;
-    int index;
-    $display("test COMMIT timing and the busy wait");
+    int     cycles;
+    int     index;
+    entry_t entry;
+    $display("test COMMIT timing and commands right after a COMMIT");
 
-    // TCAM free: pulse in the first access cycle, ready in the second
-    advance = 1'b1;
+    // Pulse in the first access cycle, ready in the second
     for (int round = 0; round < 16; round++) begin
       stage_entry(random_entry());
       index = $urandom_range(NUM_ENTRIES - 1);
       apb(1'b1, A_COMMIT, 32'(index), 4'hF, cycles);
-      check(cycles == 2, $sformatf(
-            "COMMIT with the TCAM free takes 2 access cycles, took %0d", cycles));
+      check(cycles == 2, $sformatf("COMMIT takes 2 access cycles, took %0d", cycles));
       idle(1);
     end
 
-    // A stall keeps the action pending, the next COMMIT and READBACK wait
-    for (int round = 0; round < 8; round++) begin
-      advance = 1'b0;
-      stage_entry(random_entry());
-      apb(1'b1, A_COMMIT, $urandom, 4'hF, cycles);
-      check(cycles == 2, "first COMMIT under a stall takes 2 access cycles");
-      fork
-        begin
-          repeat ($urandom_range(2, 6)) @(negedge i_clk);
-          advance = 1'b1;
-        end
-      join_none
+    // A COMMIT or READBACK in the first setup cycle after a COMMIT takes no longer
+    for (int round = 0; round < 16; round++) begin
+      entry = random_entry();
+      index = $urandom_range(NUM_ENTRIES - 1);
+      stage_entry(entry);
+      apb(1'b1, A_COMMIT, 32'(index), 4'hF, cycles);
+      check(cycles == 2, "first COMMIT of a pair takes 2 access cycles");
       if (round[0]) begin
-        apb(1'b1, A_READBACK, $urandom, 4'hF, cycles);
-        check(cycles > 1, "READBACK waits for the pending action");
+        apb(1'b1, A_READBACK, 32'(index), 4'hF, cycles);
+        check(cycles == 1, $sformatf("READBACK after a COMMIT took %0d access cycles", cycles));
+        check(cycle == last_commit_done + 2,
+              "READBACK not in the first setup cycle after the COMMIT");
+        read_all();
+        check(staged_entry() == entry, "READBACK after a COMMIT returns the committed entry");
       end else begin
-        apb(1'b1, A_COMMIT, $urandom, 4'hF, cycles);
-        check(cycles > 2, "second COMMIT waits for the pending action");
+        apb(1'b1, A_COMMIT, 32'($urandom_range(NUM_ENTRIES - 1)), 4'hF, cycles);
+        check(cycles == 2, $sformatf("second COMMIT of a pair took %0d access cycles", cycles));
       end
-      wait fork;
-      idle(2);
     end
 
     // Commands without strobe 0 do nothing and take one cycle
@@ -638,10 +634,9 @@ module tb_apb;
   task automatic test_readback();
     int cycles;
     $display("test READBACK into staging");
-    advance = 1'b1;
     for (int round = 0; round < 24; round++) begin
       apb(1'b1, A_READBACK, $urandom, 4'hF, cycles);
-      check(cycles == 1, "READBACK with the TCAM free takes one access cycle");
+      check(cycles == 1, "READBACK takes one access cycle");
       read_all();
       if (round % 4 == 0) begin
         stage_entry(random_entry());
@@ -653,7 +648,6 @@ module tb_apb;
   task automatic test_back_to_back();
     $display("test back-to-back transfers with events");
     events_on = 1'b1;
-    advance   = 1'b1;
     for (int round = 0; round < 400; round++) begin
       logic [11:0] addr;
       int cycles;
@@ -665,10 +659,8 @@ module tb_apb;
         2: addr = WO_ADDRS[$urandom_range(2)];
         default: addr = ($urandom_range(3) == 0) ? HOLE_ADDRS[$urandom_range(8)] : A_ERR_STATUS;
       endcase
-      advance = $urandom_range(3) != 0;
       apb($urandom_range(1), addr, $urandom, 4'($urandom), cycles);
     end
-    advance   = 1'b1;
     events_on = 1'b0;
     idle(4);
     read_all();
@@ -687,7 +679,8 @@ module tb_apb;
     failed = 0;
     events_on = 1'b0;
     force_event = 1'b0;
-    advance = 1'b1;
+    cycle = 0;
+    last_commit_done = 0;
     bus_psel = 1'b0;
     bus_penable = 1'b0;
     bus_pwrite = 1'b0;
@@ -711,7 +704,6 @@ module tb_apb;
     i_ingress_old_gen = 1'b0;
     i_old_gen = '0;
     tcam_pending = 1'b0;
-    i_commit_busy = 1'b0;
     foreach (tcam[index]) tcam[index] = random_entry();
     model_reset();
 

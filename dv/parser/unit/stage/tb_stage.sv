@@ -25,11 +25,19 @@ module tb_stage;
 
   typedef logic [NUM_KEY_BYTES-1:0][KEY_OFF_W-1:0] offsets_t;
 
+  // One cycle of a stall script: advance or stall, with or without a commit
+  typedef struct {
+    bit          adv;
+    bit          commit;
+    int unsigned idx;
+    entry_t      entry;
+  } script_step_t;
+
   // One packet as the ingress hands it off, with its expected parse
   class packet_c;
     int unsigned                      id;
     string                            name;
-    byte unsigned                     bytes        [WIN_BYTES];
+    byte unsigned                     bytes         [WIN_BYTES];
     logic            [     WIN_W-1:0] bits;
     int unsigned                      pkt_len;
     bit                               longer;
@@ -58,6 +66,11 @@ module tb_stage;
     int                               sched_shift;
     int unsigned                      sched_idx;
     entry_t                           sched_entry;
+
+    // Stall script started around one lookup
+    script_step_t                     script        [        $];
+    int unsigned                      script_lookup;
+    int                               script_shift;
 
     function new(string packet_name);
       name = packet_name;
@@ -148,7 +161,6 @@ module tb_stage;
   logic                                 commit = 1'b0;
   logic    [ENTRY_IDX_W-1:0]            commit_idx = '0;
   entry_t                               commit_entry = '0;
-  logic                                 commit_busy;
   logic    [ENTRY_IDX_W-1:0]            read_idx = '0;
   entry_t                               read_entry;
 
@@ -196,7 +208,6 @@ module tb_stage;
       .i_commit      (commit),
       .i_commit_idx  (commit_idx),
       .i_commit_entry(commit_entry),
-      .o_commit_busy (commit_busy),
       .i_read_idx    (read_idx),
       .o_read_entry  (read_entry)
   );
@@ -219,6 +230,12 @@ module tb_stage;
   packet_c x_pending;
   commit_req_t commit_q[$];
   sched_t sched_q[$];
+  script_step_t script_q[$];
+  longint unsigned script_at = 0;
+  bit script_armed = 1'b0;
+  bit script_on = 1'b0;
+  bit last_commit = 1'b0;
+  int unsigned frozen_cycles = 0;
   logic [WIN_W-1:0] garbage_win;
   parse_t garbage_state;
   logic [STATE_W-1:0] graph_states[NUM_GRAPH_STATES];
@@ -521,6 +538,10 @@ module tb_stage;
     return 1'b0;
   endfunction
 
+  function automatic bit script_near(longint unsigned at);
+    return script_armed && (script_at == at || script_at == at + 1);
+  endfunction
+
   // Random entry of the current graph
   function automatic entry_t random_entry();
     entry_t e;
@@ -596,13 +617,15 @@ module tb_stage;
 
   // Drive one cycle: control, hand-off and commit, then check and step the model
   task automatic drive_cycle();
-    bit          adv;
-    bit          due_sched;
-    int          sched_index;
-    packet_c     handoff;
-    bit          handoff_y;
-    bit          active;
-    commit_req_t req;
+    bit           adv;
+    bit           due_sched;
+    int           sched_index;
+    packet_c      handoff;
+    bit           handoff_y;
+    bit           active;
+    commit_req_t  req;
+    bit           scripted;
+    script_step_t scripted_step;
 
     cycle_count++;
     phase = phase_next;
@@ -615,8 +638,20 @@ module tb_stage;
       end
     end
 
+    // Take the next step of a running stall script
+    scripted = 1'b0;
+    if (script_armed && advance_count == script_at) begin
+      script_armed = 1'b0;
+      script_on = 1'b1;
+    end
+    if (script_on) begin
+      scripted_step = script_q.pop_front();
+      scripted = 1'b1;
+      if (script_q.size() == 0) script_on = 1'b0;
+    end
+
     // Decide the stall, forcing an advance where a commit is placed on a lookup
-    adv = due_sched || ($urandom_range(99) >= stall_percent);
+    adv = scripted ? scripted_step.adv : due_sched || ($urandom_range(99) >= stall_percent);
     if (gen_flip_per_mille != 0 && $urandom_range(999) < gen_flip_per_mille) start_gen = ~start_gen;
 
     // Play the ingress
@@ -645,13 +680,20 @@ module tb_stage;
     // Play the register file
     commit  = 1'b0;
     req.idx = 0;
-    if (due_sched) begin
-      if (commit_busy) fail("placed commit meets a busy TCAM");
+    if (scripted) begin
+      if (scripted_step.commit) begin
+        if (last_commit) fail("scripted commit meets a busy TCAM");
+        req.idx   = scripted_step.idx;
+        req.entry = scripted_step.entry;
+        commit    = 1'b1;
+      end
+    end else if (due_sched) begin
+      if (last_commit) fail("placed commit meets a busy TCAM");
       req.idx   = sched_q[sched_index].idx;
       req.entry = sched_q[sched_index].entry;
       sched_q.delete(sched_index);
       commit = 1'b1;
-    end else if (!commit_busy && !sched_near(advance_count)) begin
+    end else if (!last_commit && !sched_near(advance_count) && !script_near(advance_count)) begin
       if (commit_q.size() != 0) begin
         req = commit_q.pop_front();
         commit = 1'b1;
@@ -668,6 +710,7 @@ module tb_stage;
     #1;
     if (adv) check_output();
     check_occupancy();
+    if (u_tcam.freeze_r) frozen_cycles++;
 
     // Step the model: lookups compare against the entries before this cycle's commit
     if (adv) begin
@@ -702,6 +745,14 @@ module tb_stage;
           s.entry = handoff.sched_entry;
           sched_q.push_back(s);
         end
+
+        // Arm a stall script around one of its lookups
+        if (handoff.script.size() != 0) begin
+          script_at = longint'(advance_count) + longint'(handoff_y ? Y_COMPARE_BASE : X_COMPARE_BASE)
+              + longint'(2 * handoff.script_lookup) + longint'(handoff.script_shift);
+          script_q = handoff.script;
+          script_armed = 1'b1;
+        end
       end
     end
 
@@ -709,6 +760,7 @@ module tb_stage;
       shadow[req.idx] = req.entry;
       commits_done++;
     end
+    last_commit = commit;
 
     // Count the phase while any packet is in the pipeline, else rest at the X window phase
     if (adv) begin
@@ -747,7 +799,8 @@ module tb_stage;
 
   task automatic wait_commits();
     int unsigned waited = 0;
-    while (commit_q.size() != 0 || sched_q.size() != 0 || commit_busy) begin
+    while (commit_q.size() != 0 || sched_q.size() != 0 || script_armed || script_on || last_commit)
+        begin
       @(posedge clk);
       waited++;
       if (waited > DRAIN_LIMIT) begin
@@ -1189,6 +1242,106 @@ module tb_stage;
     end
   endtask
 
+  function automatic script_step_t script_step(bit adv, bit commit = 1'b0, entry_t entry = '0);
+    script_step_t step_now;
+    step_now.adv = adv;
+    step_now.commit = commit;
+    step_now.idx = CHANGED_ENTRY;
+    step_now.entry = entry;
+    return step_now;
+  endfunction
+
+  // Commits around the fourth lookup while the pipeline stalls
+  task automatic run_stall_commit_cases();
+    string case_name[6] = '{
+        "commit in its compare, action in a stall",
+        "commit in a stall after its compare",
+        "commit in the last stall cycle before its resolve",
+        "two commits in one stall after its compare",
+        "commit in a stall before its compare",
+        "commit as a stall ends before its resolve"
+    };
+    int shift[6] = '{0, 0, 0, 0, -1, 0};
+    script_step_t steps[$];
+    entry_t changed;
+    entry_t other;
+    packet_c p;
+    packet_c lead;
+    int unsigned frozen_before;
+
+    $display("tb_stage: commits against the fourth lookup in a stall");
+    for (int turn = 0; turn < 2; turn++) begin
+      for (int keep = 1; keep >= 0; keep--) begin
+        for (int c = 0; c < 6; c++) begin
+          bit sees_new = (c == 4);
+          changed = new_changed_entry(keep[0]);
+          other   = new_changed_entry(!keep[0]);
+          steps.delete();
+          case (c)
+            0: begin
+              steps.push_back(script_step(1'b1, 1'b1, changed));
+              repeat (5) steps.push_back(script_step(1'b0));
+            end
+            1, 4: begin
+              steps.push_back(script_step(1'b1));
+              steps.push_back(script_step(1'b0, 1'b1, changed));
+              repeat (4) steps.push_back(script_step(1'b0));
+            end
+            2: begin
+              steps.push_back(script_step(1'b1));
+              repeat (3) steps.push_back(script_step(1'b0));
+              steps.push_back(script_step(1'b0, 1'b1, changed));
+              steps.push_back(script_step(1'b1));
+            end
+            3: begin
+              steps.push_back(script_step(1'b1));
+              steps.push_back(script_step(1'b0, 1'b1, changed));
+              steps.push_back(script_step(1'b0));
+              steps.push_back(script_step(1'b0, 1'b1, other));
+              repeat (3) steps.push_back(script_step(1'b0));
+            end
+            default: begin
+              steps.push_back(script_step(1'b1));
+              repeat (4) steps.push_back(script_step(1'b0));
+              steps.push_back(script_step(1'b1, 1'b1, changed));
+              repeat (3) steps.push_back(script_step(1'b0));
+            end
+          endcase
+          p = directed(
+              $sformatf(
+                  "%s, %s, %s turn", case_name[c], keep ? "replacing" : "removing", turn ? "Y" : "X"
+              ),
+              8'hC0,
+              sees_new ? (keep ? 22 : 12) : 16,
+              (sees_new && !keep) ? NO_MATCH : NO_CAUSE,
+              sees_new ? (keep ? 5 : 3) : 4
+          );
+          p.script = steps;
+          p.script_lookup = 3;
+          p.script_shift = shift[c];
+          p.finish();
+          if (turn == 1) begin
+            lead = directed("lead packet", 8'h50, 0, NO_MATCH, 0);
+            lead.finish();
+            send(lead);
+          end
+          frozen_before = frozen_cycles;
+          send(p);
+          drain();
+          if ((p.turn_y != turn[0]) && p.left) begin
+            fail($sformatf("%s took the other turn", p.name));
+          end
+          if (c != 2 && frozen_cycles == frozen_before) begin
+            fail($sformatf("%s never froze the TCAM", p.name));
+          end
+          load(CHANGED_ENTRY, old_changed_entry());
+          wait_commits();
+        end
+      end
+    end
+    $display("tb_stage: %0d cycles with the TCAM outputs frozen so far", frozen_cycles);
+  endtask
+
   // Load a fresh random graph and run packets over it while entries keep changing
   task automatic run_random(int unsigned packets);
     int unsigned sent = 0;
@@ -1255,9 +1408,11 @@ module tb_stage;
     run_directed();
     stall_percent = 0;
     run_commit_cases();
+    run_stall_commit_cases();
     stall_percent = 25;
     $display("tb_stage: commit cases again with 25%% stalls");
     run_commit_cases();
+    run_stall_commit_cases();
     stall_percent = 0;
 
     $display("tb_stage: random graphs, %0d packets", packets);
