@@ -325,7 +325,7 @@ module gdp_prs_apb_regs
 
   assign merged = (read_data & ~lane_mask) | (i_pwdata & lane_mask);
 
-  // Load the response in the setup phase, a COMMIT ends one cycle later
+  // Load the response in the setup phase
   always_comb begin
     prdata_nxt  = prdata_r;
     pready_nxt  = 1'b1;
@@ -356,7 +356,7 @@ module gdp_prs_apb_regs
   assign o_pslverr = pslverr_r;
 
   // Sequence COMMIT and READBACK. The TCAM writes the action in the cycle after the commit,
-  // which is the COMMIT's own last access cycle, so no later access meets a pending action.
+  // which is the COMMIT's last access cycle, and no later access can meet a pending action.
   assign o_commit = commit_pending_r;
   assign commit_pending_nxt = setup & commit_request;
   assign entry_idx_nxt = setup ? i_pwdata[ENTRY_IDX_W-1:0] : entry_idx_r;

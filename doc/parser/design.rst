@@ -168,9 +168,9 @@ entry's action on ``o_action[p]``.
 ``i_commit_entry``. The value, mask and valid bit are written at the end of
 that cycle, and the action, kept in a pending register, at the end of the
 next cycle whatever ``i_advance`` does. The register file raises ``i_commit``
-in the first access cycle of a COMMIT, so commits are at least three cycles
-apart and one pending register is enough. The action is written in the
-COMMIT's own second access cycle, before a later access can start, so the
+in the first access cycle of a COMMIT. Commits are therefore at least three
+cycles apart, and one pending register is enough. The action lands in the
+COMMIT's second access cycle, before any later access can start, and the
 register file never waits for the TCAM. ``o_read_entry`` is the entry
 ``i_read_idx`` selects. Reset clears the valid bits only, and an action
 whose write falls in a reset cycle is dropped. Values, masks and actions sit
@@ -180,17 +180,17 @@ A lookup that compared against the old value must also resolve with the old
 action. When the pipeline advances in the cycle of the action write, the
 match registers take the compare against the new entry at the same edge and
 the two stay in step. When the pipeline is stalled in that cycle, the match
-registers keep the compare against the old entry, so the TCAM freezes its
-outputs. At that edge it copies the five resolved actions into hold
+registers keep the compare against the old entry, and the TCAM freezes its
+outputs instead. At that edge it copies the five resolved actions into hold
 registers, and it drives ``o_action`` from the copies until the next
 advance, when the match registers load the new compare. A second commit in
 the same stall leaves the copies alone. ``o_hit`` needs no copy, because it
 depends on the match registers only.
 
-The copies are 5 x 83 flops behind one clock gate, with one freeze flop,
-about 180 um2 by the platform's cell areas, which the area table under
-Layout does not include. On the resolve path they add one two-input mux
-after the one-hot action select, with its select from the freeze flop.
+The copies take 5 x 83 flops behind one clock gate and one freeze flop, about
+180 um2 by the platform's cell areas. The area table under Layout was
+measured without them. On the resolve path they add one two-input mux after
+the one-hot action select, and its select comes from the freeze flop.
 
 Each ternary bit is split once, for all five ports, into a bit that rejects a
 key bit of one (value and mask set) and a bit that rejects a key bit of zero

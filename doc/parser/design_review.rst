@@ -149,9 +149,9 @@ own.
        bus hangs
      - high
      - The action is written one cycle after the value whatever the pipeline
-       does, which is the COMMIT's own second access cycle, so no access
-       waits. COMMIT takes two access cycles and READBACK one. A stall that
-       meets the action write holds the resolved actions as in PD-2
+       does, in the COMMIT's second access cycle, and no access waits.
+       COMMIT takes two access cycles and READBACK one. A stall that meets
+       the action write holds the resolved actions as in PD-2
      - ``parser/top/cmd_stall``, ``parser/top/readback_wait``,
        ``parser/top/gen_change``, the stall commit cases of
        ``parser/unit/stage``, ``parser/unit/apb``
