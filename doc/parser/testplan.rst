@@ -50,9 +50,9 @@ cycle:
 
 Every APB access is checked as it completes. ``o_pslverr`` must match the
 register map, a COMMIT with ``i_pstrb[0]`` set must take at least two access
-cycles, every other access one (apart from the READBACK that
-``readback_wait`` makes wait), and a read of a register whose value the model
-knows must return it.
+cycles, every other access one (apart from the READBACKs of ``readback_wait``
+and ``cmd_stall``, which those tests check themselves), and a read of a
+register whose value the model knows must return it.
 
 Unit tests
 ----------
@@ -90,8 +90,8 @@ Unit tests
      - 4 seeds
    * - ``model``
      - ``prs_model_pkg`` itself against hand values for IPv4, IPv6, every
-       cause and the registers, and against the graph generator on random
-       graphs
+       cause, the registers and a parse whose lookups read the TCAM before and
+       after a COMMIT, and against the graph generator on random graphs
      - 1
    * - ``stage``
      - One ``gdp_prs_stage`` with a TCAM model, X and Y packets with their
@@ -211,6 +211,25 @@ Top-level tests
        then a READBACK of the same entry. The READBACK must hold
        ``o_pready`` low until the port is released and the pipeline moves,
        and the staging registers must then read the committed entry
+     - 1, 2
+   * - ``cmd_stall``
+     - Six stalls in which the held PHV port keeps 8 or 14 frames in the
+       block for at least 2,000 cycles while 6 more wait at the input. In
+       each stall a COMMIT is followed by a second command: a COMMIT to
+       entry 61 right after the one to entry 60, a READBACK of 61 after a
+       COMMIT to 61, a READBACK of 60 after a COMMIT to 7, two COMMITs to
+       60, COMMITs to 7 and 61, and a READBACK of 7 after a COMMIT to 61, the
+       last three after 2,000 cycles of stall. A COMMIT must take two access
+       cycles and a READBACK one. An access still waiting after 2,000 access
+       cycles fails, and the port is then released so that the test goes on.
+       Entries 60, 61 and 7 are the UDP port, TCP port and last destination
+       options entries that the held and later packets look up, and each
+       version has a key and an action of its own. Each PHV must be one of
+       the results the model gives when every lookup reads one TCAM image
+       whole, never older than the one the lookup before it read, so an
+       entry seen with its new key and old action, or the reverse, fails.
+       After each READBACK the staging registers must read the committed
+       entry
      - 1, 2
 
 Formal proofs

@@ -216,6 +216,17 @@ package prs_model_pkg;
     return text;
   endfunction
 
+  // TCAM image at one point between COMMITs
+  class prs_table;
+    prs_entry_t entries[64];
+
+    function prs_table copy();
+      prs_table other = new();
+      other.entries = entries;
+      return other;
+    endfunction
+  endclass
+
   // Parse-graph interpreter over one TCAM image
   class prs_core;
     prs_entry_t         entries      [ 64];
@@ -237,6 +248,10 @@ package prs_model_pkg;
     int unsigned        hit_len      [  $];
     int                 lookups;
     int                 taken;
+
+    // Images for a parse across COMMITs, and the image each lookup reads
+    prs_table           tables       [  $];
+    int unsigned        pick         [ 10];
 
     function new();
       foreach (entries[e]) entries[e] = '0;
@@ -294,9 +309,16 @@ package prs_model_pkg;
       return key;
     endfunction
 
-    function int lookup(bit [40:0] key);
-      for (int e = 0; e < 64; e++)
-      if (entries[e].valid && ((key ^ entries[e].value) & entries[e].mask) == 0) return e;
+    function prs_entry_t entry_of(int n, int e);
+      if (tables.size() == 0) return entries[e];
+      return tables[pick[n]].entries[e];
+    endfunction
+
+    function int lookup(bit [40:0] key, int n = 0);
+      for (int e = 0; e < 64; e++) begin
+        prs_entry_t entry = entry_of(n, e);
+        if (entry.valid && ((key ^ entry.value) & entry.mask) == 0) return e;
+      end
       return -1;
     endfunction
 
@@ -327,7 +349,7 @@ package prs_model_pkg;
       end_pos = 0;
       for (int n = 0; n < 10; n++) begin
         bit [40:0] key = key_at(key_state, pos, key_off);
-        int hit = lookup(key);
+        int hit = lookup(key, n);
         prs_action_t a;
         int unsigned len;
         lookups++;
@@ -335,7 +357,7 @@ package prs_model_pkg;
           cause[PRS_NO_MATCH] = 1;
           break;
         end
-        a   = prs_decode(entries[hit].action);
+        a   = prs_decode(entry_of(n, hit).action);
         len = prs_header_len(a, key[8*a.len_sel+:8]);
         hit_entry.push_back(hit);
         hit_start.push_back(pos);
@@ -554,6 +576,47 @@ package prs_model_pkg;
     function bit [5:0] causes(prs_packet pkt);
       prs_result_t result = predict(pkt);
       return result.cause;
+    endfunction
+
+    // Every result a packet can show while COMMITs change the TCAM through the given images.
+    // Each lookup reads one image whole, and never an older one than the lookup before it.
+    // For each result, newest gives the lowest image its last lookup can have read.
+    function void predict_across(prs_packet pkt, prs_table images[$], ref prs_result_t results[$],
+                                 ref int unsigned newest[$]);
+      int unsigned count = images.size();
+      results.delete();
+      newest.delete();
+      if (count == 0) return;
+      core.tables = images;
+      foreach (core.pick[n]) core.pick[n] = 0;
+      forever begin
+        prs_result_t result = core.run(pkt);
+        int          used = core.lookups;
+        int          found = -1;
+        int          p;
+        foreach (results[i]) if (results[i] == result) found = i;
+        if (found < 0) begin
+          results.push_back(result);
+          newest.push_back(core.pick[used-1]);
+        end else if (core.pick[used-1] < newest[found]) begin
+          newest[found] = core.pick[used-1];
+        end
+
+        // Step to the next order, changing only lookups that this parse made
+        p = used - 1;
+        while (p >= 0 && core.pick[p] == count - 1) p--;
+        if (p < 0) break;
+        core.pick[p]++;
+        for (int q = p + 1; q < 10; q++) core.pick[q] = core.pick[p];
+      end
+      core.tables.delete();
+    endfunction
+
+    // Image of the TCAM as it stands
+    function prs_table snapshot();
+      prs_table image = new();
+      image.entries = core.entries;
+      return image;
     endfunction
   endclass
 

@@ -1782,6 +1782,494 @@ module tb_parser;
     bench.check_counters();
   endtask
 
+  // COMMIT and READBACK while a held PHV port stalls a full pipeline
+  localparam int unsigned CMD_HOLD = 2000;
+  localparam int unsigned CMD_LATER = 6;
+  localparam int CMD_UDP = 0;
+  localparam int CMD_TCP = 1;
+  localparam int CMD_EXT = 2;
+
+  typedef struct packed {
+    bit [5:0] entry;
+    bit [1:0] kind;
+    bit [1:0] version;
+    bit       readback;
+    bit       restage;
+    bit [5:0] next_entry;
+    bit [1:0] next_kind;
+    bit [1:0] next_version;
+    bit [4:0] frames;
+    bit       late;
+  } cmd_pair_t;
+
+  // The first pair is the COMMIT, COMMIT sequence with eight frames and the original staging
+  localparam cmd_pair_t CMD_PAIRS[6] = '{
+      '{60, CMD_UDP, 1, 0, 0, 61, 0, 0, 8, 0},
+      '{61, CMD_TCP, 1, 1, 0, 61, 0, 0, 14, 0},
+      '{7, CMD_EXT, 1, 1, 0, 60, 0, 0, 14, 0},
+      '{60, CMD_UDP, 2, 0, 1, 60, CMD_UDP, 0, 14, 1},
+      '{7, CMD_EXT, 0, 0, 1, 61, CMD_TCP, 2, 14, 1},
+      '{61, CMD_TCP, 0, 1, 0, 7, 0, 0, 14, 1}
+  };
+
+  prs_table    cmd_images   [$];
+  int          cmd_in_force [$];
+  int          cmd_first    [int unsigned];
+  int          cmd_release;
+  int unsigned cmd_held_new;
+  int unsigned cmd_tears    [2];
+
+  // Versions of the UDP port entry, the TCP port entry and the last destination options entry.
+  // Old and new keys match different packets, so a new key with an old action shows, and so does
+  // an old key with a new action.
+  function automatic prs_entry_t cmd_entry(int kind, int version);
+    bit [15:0] udp_ports[3] = '{16'd1000, 16'd2000, 16'd3000};
+    bit [15:0] tcp_ports[3] = '{16'd80, 16'd443, 16'd8080};
+    prs_entry_t entry;
+    entry.valid = 1'b1;
+    entry.mask  = key(0, 8'hFF, 8'hFF, 8'hFF);
+    case (kind)
+      CMD_UDP: begin
+        entry.value = key(0, 4, udp_ports[version][15:8], udp_ports[version][7:0]);
+        entry.action = {
+          action3(0, 0, 1, 1, 6, 17),
+          action2(1, 5'(10 + version), 1, 8'(100 + 4 * version), 1, 4'(2 + version)),
+          action1(0, 8, 0, 0, 1),
+          action0(0)
+        };
+      end
+      CMD_TCP: begin
+        entry.value = key(0, 5, tcp_ports[version][15:8], tcp_ports[version][7:0]);
+        entry.action = {
+          action3(0, 0, 1, 0, 16, 6),
+          action2(1, 5'(16 + version), 1, 8'(140 + 4 * version), 1, 4'(6 + version)),
+          action1(0, 20, 0, 0, 1),
+          action0(0)
+        };
+      end
+      default: begin
+        entry.value = key(0, 6, 8'd17, 8'(version));
+        entry.action = {
+          32'h0, action2(1, 5'(3 + version), 0, 0), action1(0, 8, 1, 3, 0), action0(4, 2, 3, 0)
+        };
+      end
+    endcase
+    return prs_clean_entry(entry);
+  endfunction
+
+  // Ethernet, IPv4 or IPv6 with destination options, UDP or TCP by destination port
+  function automatic void cmd_graph();
+    prs_graph_gen gen = bench.gen;
+    bit [40:0] two = key(0, 8'hFF, 8'hFF);
+    bit [40:0] three = key(0, 8'hFF, 8'hFF, 8'hFF);
+    bit [31:0] ipv4_length = action1(0, 20, 0, 0, 0);
+    bit [31:0] ipv6_length = action1(0, 40, 0, 0, 0);
+    bit [31:0] option_length = action1(0, 8, 1, 3, 0);
+    gen.clear();
+
+    // Ethernet
+    gen.add_entry(0, key(0, 1, 8'h08, 8'h00), three, 1, action0(2, 0, 9, 0), action1(0, 14, 0, 0, 0
+                  ), action2(1, 0, 1, 0), 0);
+    gen.add_entry(1, key(0, 1, 8'h86, 8'hDD), three, 1, action0(3, 6, 0, 0), action1(0, 14, 0, 0, 0
+                  ), action2(1, 0, 1, 0), 0);
+
+    // IPv4 and IPv6
+    gen.add_entry(2, key(0, 2, 8'h45, 8'd17), three, 1, action0(4, 2, 3, 0), ipv4_length, action2(
+                  1, 1, 1, 14), action3(1, 0, 0, 0, 0, 0));
+    gen.add_entry(3, key(0, 2, 8'h45, 8'd6), three, 1, action0(5, 2, 3, 0), ipv4_length, action2(
+                  1, 1, 1, 14), action3(1, 0, 0, 0, 0, 0));
+    gen.add_entry(4, key(0, 3, 8'd17), two, 1, action0(4, 2, 3, 0), ipv6_length, action2(1, 2, 1, 14
+                  ), action3(1, 1, 0, 0, 0, 0));
+    gen.add_entry(5, key(0, 3, 8'd6), two, 1, action0(5, 2, 3, 0), ipv6_length, action2(1, 2, 1, 14
+                  ), action3(1, 1, 0, 0, 0, 0));
+    gen.add_entry(6, key(0, 3, 8'd60), two, 1, action0(6, 0, 1, 0), ipv6_length, action2(1, 2, 1, 14
+                  ), action3(1, 1, 0, 0, 0, 0));
+
+    // Destination options
+    gen.core.entries[7] = cmd_entry(CMD_EXT, 0);
+    gen.add_entry(8, key(0, 6, 8'd6), two, 1, action0(5, 2, 3, 0), option_length, action2(1, 6, 0, 0
+                  ), 0);
+    gen.add_entry(9, key(0, 6, 8'd60), two, 1, action0(6, 0, 1, 0), option_length, action2(
+                  1, 7, 0, 0), 0);
+    gen.add_entry(10, key(0, 6, 8'd17), two, 1, action0(4, 2, 3, 0), option_length, action2(
+                  1, 5, 0, 0), 0);
+
+    // UDP and TCP by port, then any
+    gen.core.entries[60] = cmd_entry(CMD_UDP, 0);
+    gen.core.entries[61] = cmd_entry(CMD_TCP, 0);
+    gen.add_entry(62, key(0, 5), key(0, 8'hFF), 1, action0(0), action1(0, 20, 0, 0, 1), action2(
+                  1, 19, 1, 160, 1, 9), action3(0, 0, 1, 0, 16, 6));
+    gen.add_entry(63, key(0, 4), key(0, 8'hFF), 1, action0(0), action1(0, 8, 0, 0, 1), action2(
+                  1, 13, 1, 120, 1, 5), action3(0, 0, 1, 1, 6, 17));
+    gen.set_start(0, 1, offsets_word(12, 13, 0, 0));
+    gen.set_progs(1, 15);
+  endfunction
+
+  function automatic bytes_t flow_frame(bit ipv6, bit tcp, bit [15:0] port, int unsigned options,
+                                        bit [7:0] last_length_field);
+    bytes_t data;
+    bit [7:0] proto = tcp ? 8'd6 : 8'd17;
+    int unsigned l4_start;
+
+    // Append Ethernet
+    repeat (12) data.push_back(8'($urandom));
+    data.push_back(ipv6 ? 8'h86 : 8'h08);
+    data.push_back(ipv6 ? 8'hDD : 8'h00);
+
+    // Append IP and destination options
+    if (ipv6) begin
+      data.push_back(8'h60);
+      repeat (5) data.push_back(8'($urandom));
+      data.push_back((options != 0) ? 8'd60 : proto);
+      data.push_back(8'd64);
+      repeat (32) data.push_back(8'($urandom));
+      for (int unsigned x = 0; x < options; x++) begin
+        bit last = (x + 1 == options);
+        bit [7:0] length_field = last ? last_length_field : 8'(urange(0, 1));
+        data.push_back(last ? proto : 8'd60);
+        data.push_back(length_field);
+        repeat (6 + 8 * length_field) data.push_back(8'($urandom));
+      end
+    end else begin
+      repeat (20) data.push_back(8'($urandom));
+      data[14] = 8'h45;
+      data[23] = proto;
+    end
+
+    // Append L4 and payload, then fill in the lengths
+    l4_start = data.size();
+    repeat (tcp ? 20 : 8) data.push_back(8'($urandom));
+    put16(data, l4_start + 2, port);
+    if (tcp) data[l4_start+12] = 8'h50;
+    repeat (urange(4, 40)) data.push_back(8'($urandom));
+    while (data.size() < 60) data.push_back(8'($urandom));
+    if (ipv6) put16(data, 18, 16'(data.size() - 54));
+    else put16(data, 16, 16'(data.size() - 14));
+    if (!tcp) put16(data, l4_start + 4, 16'(data.size() - l4_start));
+    return data;
+  endfunction
+
+  // Send a frame to one of the changed ports or to another one
+  task automatic cmd_send(string tag);
+    bit [15:0] udp_ports[4] = '{16'd1000, 16'd2000, 16'd3000, 16'd5000};
+    bit [15:0] tcp_ports[4] = '{16'd80, 16'd443, 16'd8080, 16'd22};
+    bit ipv6 = chance(70);
+    bit tcp = chance(40);
+    bit [15:0] port = tcp ? tcp_ports[urange(0, 3)] : udp_ports[urange(0, 3)];
+    int unsigned options = ipv6 ? urange(0, 7) : 0;
+    prs_item item = new(
+        make_packet(
+            flow_frame(
+                ipv6, tcp, port, options, 8'(urange(0, 2))
+            ),
+            0,
+            $sformatf(
+                "%s_%s_%s%0d_opt%0d", tag, ipv6 ? "v6" : "v4", tcp ? "tcp" : "udp", port, options)
+        )
+    );
+    item.fixed = 1'b1;
+    void'(bench.source.push(item));
+  endtask
+
+  // First image a packet can read. A COMMIT that ended before the window is in force for it.
+  function automatic int cmd_image_at(int cycle);
+    int image = 0;
+    foreach (cmd_in_force[k]) if (cmd_in_force[k] <= cycle) image = k;
+    return image;
+  endfunction
+
+  // Expect every PHV the packet can show from its first image to the last one planned
+  function automatic void cmd_expect(prs_item item);
+    prs_table    images                        [$];
+    prs_result_t results                       [$];
+    int unsigned newest                        [$];
+    int          first = cmd_first[item.index];
+    for (int k = first; k < cmd_images.size(); k++) images.push_back(cmd_images[k]);
+    model.predict_across(item.pkt, images, results, newest);
+    item.cands.delete();
+    foreach (results[i]) item.expect_result(results[i], first + newest[i]);
+  endfunction
+
+  task automatic cmd_predict();
+    forever begin
+      foreach (bench.phv.pending[i]) begin
+        prs_item item = bench.phv.pending[i];
+        if (item.window_done && !cmd_first.exists(item.index)) begin
+          cmd_first[item.index] = cmd_image_at(item.window_cycle);
+          cmd_expect(item);
+        end
+      end
+      bench.step(1);
+    end
+  endtask
+
+  // Add the image after a COMMIT before the COMMIT starts, for every packet still parsing
+  function automatic void cmd_plan(int entry, prs_entry_t staged);
+    prs_table image = cmd_images[cmd_images.size()-1].copy();
+    image.entries[entry] = staged;
+    cmd_images.push_back(image);
+    cmd_in_force.push_back(32'h7FFF_FFFF);
+    foreach (bench.phv.pending[i]) begin
+      prs_item item = bench.phv.pending[i];
+      if (cmd_first.exists(item.index) && item.offer_cycle < 0) cmd_expect(item);
+    end
+  endfunction
+
+  function automatic void cmd_done(int entry, prs_entry_t staged);
+    cmd_in_force[cmd_in_force.size()-1] = bench.apb.last_done;
+    tally(model.core.entries[entry] == staged, $sformatf(
+          "cmd_stall: model entry %0d differs from the one committed", entry));
+  endfunction
+
+  task automatic cmd_stage(prs_entry_t entry);
+    bench.apb.write(REG_STAGE_VALUE0, entry.value[31:0]);
+    bench.apb.write(REG_STAGE_VALUE1, {23'd0, entry.value[40:32]});
+    bench.apb.write(REG_STAGE_MASK0, entry.mask[31:0]);
+    bench.apb.write(REG_STAGE_MASK1, {23'd0, entry.mask[40:32]});
+    bench.apb.write(REG_STAGE_VALID, {31'd0, entry.valid});
+    for (int w = 0; w < 4; w++)
+      bench.apb.write(REG_STAGE_ACTION0 + 12'(4 * w), entry.action[32*w+:32]);
+  endtask
+
+  task automatic cmd_check_staging(int entry);
+    prs_entry_t want = cmd_images[cmd_images.size()-1].entries[entry];
+    string      what = $sformatf("after READBACK of entry %0d", entry);
+    bench.apb.read_check(REG_STAGE_VALUE0, want.value[31:0], '1, what);
+    bench.apb.read_check(REG_STAGE_VALUE1, {23'd0, want.value[40:32]}, '1, what);
+    bench.apb.read_check(REG_STAGE_MASK0, want.mask[31:0], '1, what);
+    bench.apb.read_check(REG_STAGE_MASK1, {23'd0, want.mask[40:32]}, '1, what);
+    bench.apb.read_check(REG_STAGE_VALID, {31'd0, want.valid}, '1, what);
+    for (int w = 0; w < 4; w++)
+      bench.apb.read_check(REG_STAGE_ACTION0 + 12'(4 * w), want.action[32*w+:32], '1, what);
+  endtask
+
+  function automatic void cmd_release_port();
+    if (!bench.phv.ready.hold) return;
+    bench.phv.ready.hold = 1'b0;
+    bench.phv.ready.set_always();
+    cmd_release = now_cycle;
+  endfunction
+
+  // Run one command with a bounded wait. A command still waiting after CMD_HOLD access cycles
+  // has failed, and the PHV port is then released so that it ends and the test goes on.
+  task automatic cmd_access(bit [11:0] addr, int unsigned entry, int unsigned cycles, string what);
+    bit    done = 1'b0;
+    bit    stuck = 1'b0;
+    string port = bench.phv.ready.hold ? "with i_phv_ready low" : "with the PHV port free";
+    fork
+      begin
+        bench.apb.long_commit = (addr == REG_READBACK);
+        bench.apb.write(addr, entry);
+        bench.apb.long_commit = 1'b0;
+        done = 1'b1;
+      end
+      begin
+        bench.step(1);
+        while (!done && now_cycle - bench.apb.last_setup <= CMD_HOLD) bench.step(1);
+        if (!done) begin
+          stuck = 1'b1;
+          tally(1'b0, $sformatf(
+                "cmd_stall: %s, o_pready still low after %0d access cycles %s, expected %0d",
+                what,
+                CMD_HOLD,
+                port,
+                cycles
+                ));
+          cmd_release_port();
+        end
+      end
+    join
+    if (stuck) begin
+      $display(
+          "cmd_stall [cycle %0d] %s ended after %0d access cycles, %0d cycles after the release",
+          now_cycle, what, bench.apb.last_cycles, bench.apb.last_done - cmd_release);
+    end else begin
+      tally(bench.apb.last_cycles == cycles, $sformatf(
+            "cmd_stall: %s took %0d access cycles %s, expected %0d",
+            what,
+            bench.apb.last_cycles,
+            port,
+            cycles
+            ));
+      $display("cmd_stall [cycle %0d] %s took %0d access cycles %s", now_cycle, what,
+               bench.apb.last_cycles, port);
+    end
+  endtask
+
+  function automatic prs_result_t cmd_under(prs_packet pkt, int image);
+    prs_table    images [$];
+    prs_result_t results[$];
+    int unsigned newest [$];
+    images.push_back(cmd_images[image]);
+    model.predict_across(pkt, images, results, newest);
+    return results[0];
+  endfunction
+
+  // Tell whether a torn entry would show. With the new key and the old action, or the reverse,
+  // the packet's PHV would be none of those it may show.
+  function automatic bit cmd_torn_shows(prs_item item, int entry, int image, bit new_key);
+    prs_entry_t  old_entry = cmd_images[image-1].entries[entry];
+    prs_entry_t  new_entry = cmd_images[image].entries[entry];
+    prs_entry_t  torn = new_key ? new_entry : old_entry;
+    prs_table    images [$];
+    prs_result_t results[$];
+    int unsigned newest [$];
+    torn.action = new_key ? old_entry.action : new_entry.action;
+    images.push_back(cmd_images[image-1].copy());
+    images[0].entries[entry] = torn;
+    model.predict_across(item.pkt, images, results, newest);
+    foreach (item.cands[i]) if (item.cands[i].result == results[0]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Sort the pair's packets whose PHV the COMMITs change by the entries they showed
+  function automatic void cmd_report(int number, int unsigned start_item, int base, int commands,
+                                     int entries[$]);
+    int unsigned checked = 0;
+    int unsigned counts[2][3];
+    int unsigned tears[2] = '{0, 0};
+    foreach (counts[i, j]) counts[i][j] = 0;
+    foreach (bench.phv.done[i]) begin
+      prs_item     item = bench.phv.done[i];
+      prs_result_t old_result;
+      prs_result_t new_result;
+      bit          held;
+      int          shown;
+      if (item.index < start_item) continue;
+      checked++;
+      foreach (entries[c]) begin
+        for (int new_key = 0; new_key < 2; new_key++)
+        if (cmd_torn_shows(item, entries[c], base + 1 + c, new_key)) tears[new_key]++;
+      end
+      old_result = cmd_under(item.pkt, base);
+      new_result = cmd_under(item.pkt, cmd_images.size() - 1);
+      if (old_result == new_result) continue;
+      held  = item.window_cycle < commands;
+      shown = (item.seen == old_result) ? 0 : ((item.seen == new_result) ? 1 : 2);
+      counts[held][shown]++;
+      if (held && shown != 0) cmd_held_new++;
+    end
+    $display(
+        "cmd_stall [cycle %0d] pair %0d: %0d PHVs checked; changed by the COMMITs: held packets %0d old, %0d new, %0d between; later packets %0d old, %0d new",
+        now_cycle, number, checked, counts[1][0], counts[1][1], counts[1][2], counts[0][0],
+        counts[0][1]);
+    $display(
+        "cmd_stall [cycle %0d] pair %0d: a torn entry would show in %0d PHVs as old key with new action, in %0d as new key with old action",
+        now_cycle, number, tears[0], tears[1]);
+    foreach (tears[k]) cmd_tears[k] += tears[k];
+  endfunction
+
+  task automatic cmd_pair(int number);
+    cmd_pair_t   pair = CMD_PAIRS[number];
+    prs_entry_t  staged = cmd_entry(pair.kind, pair.version);
+    int unsigned start_item;
+    int          held_from;
+    int          commands;
+    int          base;
+    string       first;
+    string       second;
+    string       between = "";
+    int          committed                                   [$];
+
+    // Send frames back to back into the held port
+    wait_idle(10);
+    start_item = bench.source.sent;
+    bench.phv.ready.hold = 1'b1;
+    held_from = now_cycle;
+    for (int i = 0; i < pair.frames; i++) cmd_send($sformatf("held%0d", number));
+    bench.step(200);
+
+    // Queue frames behind the stall
+    for (int i = 0; i < CMD_LATER; i++) cmd_send($sformatf("later%0d", number));
+    bench.step(pair.late ? CMD_HOLD : 20);
+    tally(
+        bench.phv.pending.size() > 2 && bench.phv.pending[0].offer_cycle >= 0 &&
+              bench.source.busy(),
+        $sformatf(
+        "cmd_stall: pair %0d, block not full at the commands, %0d packets in it, input idle %0b",
+        number,
+        bench.phv.pending.size(),
+        !bench.source.busy()
+        ));
+    $display(
+        "cmd_stall [cycle %0d] pair %0d: PHV port held since %0d, first PHV offered in %0d, %0d packets in the block, %0d frames queued",
+        now_cycle, number, held_from, bench.phv.pending[0].offer_cycle, bench.phv.pending.size(),
+        bench.source.queue.size());
+
+    // Stage and commit, then the second command
+    commands = now_cycle;
+    base = cmd_images.size() - 1;
+    cmd_stage(staged);
+    cmd_plan(pair.entry, staged);
+    first = $sformatf("pair %0d, COMMIT to entry %0d", number, pair.entry);
+    cmd_access(REG_COMMIT, pair.entry, 2, first);
+    cmd_done(pair.entry, staged);
+    committed.push_back(pair.entry);
+    if (pair.readback) begin
+      second = $sformatf(
+          "pair %0d, READBACK of entry %0d after the COMMIT to entry %0d",
+          number,
+          pair.next_entry,
+          pair.entry
+      );
+      cmd_access(REG_READBACK, pair.next_entry, 1, second);
+      cmd_check_staging(pair.next_entry);
+    end else begin
+      if (pair.restage) begin
+        staged = cmd_entry(pair.next_kind, pair.next_version);
+        cmd_stage(staged);
+        between = " and the staging writes";
+      end
+      cmd_plan(pair.next_entry, staged);
+      second = $sformatf(
+          "pair %0d, COMMIT to entry %0d after the COMMIT to entry %0d%s",
+          number,
+          pair.next_entry,
+          pair.entry,
+          between
+      );
+      cmd_access(REG_COMMIT, pair.next_entry, 2, second);
+      cmd_done(pair.next_entry, staged);
+      committed.push_back(pair.next_entry);
+    end
+
+    // Hold the port well past the bound, then let the PHVs out
+    while (bench.phv.ready.hold && now_cycle < commands + CMD_HOLD) bench.step(1);
+    cmd_release_port();
+    bench.drain();
+    cmd_report(number, start_item, base, commands, committed);
+  endtask
+
+  task automatic test_cmd_stall();
+    cmd_graph();
+    bench.load();
+    bench.set_rates(0, 100, 100);
+    cmd_images.push_back(model.snapshot());
+    cmd_in_force.push_back(0);
+    fork
+      cmd_predict();
+    join_none
+
+    // Check the graph with the port free
+    $display("cmd_stall [cycle %0d] 30 frames with the PHV port free", now_cycle);
+    for (int i = 0; i < 30; i++) begin
+      cmd_send("free");
+      while (bench.source.queue.size() > 4) bench.step(1);
+    end
+    bench.drain();
+
+    foreach (CMD_PAIRS[number]) cmd_pair(number);
+    tally(cmd_held_new > 0,
+          "cmd_stall: no packet held in the stages showed a changed entry after the stall");
+    tally(cmd_tears[0] > 0 && cmd_tears[1] > 0, $sformatf(
+          "cmd_stall: a torn entry would show in %0d PHVs with the old key, %0d with the new key",
+          cmd_tears[0],
+          cmd_tears[1]
+          ));
+    bench.check_idle();
+    bench.check_counters();
+  endtask
+
   initial begin
     string       name;
     int unsigned seed;
@@ -1815,6 +2303,7 @@ module tb_parser;
       "latency": test_latency();
       "regs": test_regs();
       "readback_wait": test_readback_wait();
+      "cmd_stall": test_cmd_stall();
       default: tally(1'b0, $sformatf("unknown test %s", name));
     endcase
     bench.finish();

@@ -545,6 +545,51 @@ module tb_model;
     for (int c = 0; c < 6; c++) check($sformatf("random cause %0d", c), seen[c] >= 10);
   endtask
 
+  // Two lookups across a COMMIT that changes both entries
+  task automatic test_across();
+    prs_graph_gen graph = new(1);
+    prs_model model;
+    prs_table images[$];
+    prs_result_t results[$];
+    int unsigned newest[$];
+    prs_packet pkt;
+    byte unsigned bytes[$];
+    bit [31:0] bitmaps[$];
+    $display("-- Lookups across COMMITs");
+
+    graph.clear();
+    graph.add_entry(0, key(0, 8'h00), {1'b1, 8'hFF, 32'h0}, 1, act0(8'h01), act1(4), act2(1, 0, 0, 0
+                    ), act3(0, 0, 0, 0));
+    graph.add_entry(1, key(0, 8'h01), {1'b1, 8'hFF, 32'h0}, 1, act0(8'h00), act1(4, 0, 0, 1), act2(
+                    1, 1, 0, 0), act3(0, 0, 0, 0));
+    graph.set_start(0, 8'h00, offs(0));
+    model = load(graph);
+    images.push_back(model.snapshot());
+    images.push_back(images[0].copy());
+    images[1].entries[0].action[95:64] = act2(1, 2, 0, 0);
+    images[1].entries[1].action[95:64] = act2(1, 3, 0, 0);
+    for (int p = 0; p < 16; p++) bytes.push_back(8'(p));
+    pkt = make_packet("across", bytes);
+
+    // Old then old, old then new, new then new, never new then old
+    model.predict_across(pkt, images, results, newest);
+    foreach (results[i]) bitmaps.push_back(results[i].bitmap);
+    check("across count", results.size() == 3, $sformatf("%0d results", results.size()));
+    check("across results",
+          results.size() == 3 && bitmaps[0] == 32'h3 && bitmaps[1] == 32'h9 && bitmaps[2] == 32'hC,
+          $sformatf("%p", bitmaps));
+    check("across newest", newest.size() == 3 && newest[0] == 0 && newest[1] == 1 && newest[2] == 1,
+          $sformatf("%p", newest));
+    check("across leaves the entries", model.predict(pkt).bitmap == 32'h3);
+
+    // One image gives the plain prediction
+    images.delete();
+    images.push_back(model.snapshot());
+    model.predict_across(pkt, images, results, newest);
+    check("across one image", results.size() == 1 && prs_result_diff(model.predict(pkt), results[0]
+          ) == "");
+  endtask
+
   task automatic test_diff();
     prs_result_t first = '0, second = '0;
     $display("-- Result compare");
@@ -564,6 +609,7 @@ module tb_model;
     test_upstream();
     test_registers();
     test_random();
+    test_across();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
     $finish;
