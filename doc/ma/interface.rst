@@ -25,10 +25,13 @@ from a register. No output depends combinationally on an input, with one
 exception: ``i_rst_n`` forces ``o_phv_ready``, ``o_phv_valid`` and
 ``o_pready`` low (see Reset).
 
-Port timing counts from the rising edge of ``i_clk`` at the block's clock pin,
-at the slow and the fast corner alike. An input must be valid 1,250 ps after
-the edge at the latest and must stay stable until 130 ps after it. An output is
-valid 1,875 ps after the edge and stays stable until 130 ps after it.
+Port timing holds at the slow and the fast corner alike. Hold counts from the
+rising edge of ``i_clk`` at the block's clock pin: an input must stay stable
+until 130 ps after it, and every output stays stable until 130 ps after it.
+Setup counts from the edge at the block's flops and assumes that your clock
+tree reaches the flops that drive and take the ports at the same time. An
+input must be valid 1,250 ps after that edge, and an output is valid 1,875 ps
+after it.
 
 .. list-table::
    :header-rows: 1

@@ -24,10 +24,9 @@ set trees {
 lassign [dict get $trees $unit] tree_latency tree_early
 
 # Neighbours' clock at the ideal edge
-# One clock latency cannot differ by port, so io_clock carries none and each port delay below
-# adds the tree it counts from. One SDC serves both corners, so the WC hold check also takes the
-# BC launch, which is pessimistic there. The latency is set to zero explicitly, so that
-# make pnr-sta can read this file over a database whose io_clock had one.
+# Each port delay below adds the tree it counts from, because one clock latency cannot differ by
+# port. One SDC serves both corners, and the WC hold check takes the BC launch, which is
+# pessimistic there. The zero latency is explicit for make pnr-sta over an older database.
 create_clock -name io_clock -period $clk_period
 set_clock_latency -source 0 [get_clocks io_clock]
 
@@ -77,19 +76,17 @@ proc budget_ports {ports} {
   return $found
 }
 
-# Set the latest arrival of an input group after the clock reaches this unit's flops, and its
-# earliest change from the units that launch it
+# Budget an input group
+# The maximum counts from this unit's latest tree, the minimum from the ideal edge.
 proc port_in {ports arrival launch} {
   set found [budget_ports $ports]
   set_input_delay -max [expr {$::tree_latency + $arrival}] -clock io_clock $found
   set_input_delay -min [earliest $launch] -clock io_clock $found
 }
 
-# Set the time after the clock reaches this unit's flops by which an output group must be
-# valid, and the earliest time it may change
-# An output holds for the earliest tree of the units that launch it, this unit unless a chain
-# of logic passes an earlier launch through. The capturing unit times its inputs with the same
-# figure, so hold at a unit boundary is checked at both ends.
+# Budget an output group
+# An output holds for the earliest tree that launches it, this unit's own unless logic passes
+# an earlier launch through. The capturing unit times its input with the same figure.
 proc port_out {ports required {launch ""}} {
   set found [budget_ports $ports]
   if {$launch eq ""} {
@@ -174,8 +171,8 @@ switch $unit {
     port_in {i_beat_ready} [expr {$framer_ready + 50}] gdp_out_framer
     # Offset queue full feeds the PHV ready logic
     port_out {o_offset_full} $logic_in
-    # Payload ready is a block output
-    port_out {o_s_tready} $block_out $ready_launch
+    # Payload ready is a block output, a flop gated by the reset
+    port_out {o_s_tready} $block_out {block gdp_payload_merger}
     # Header ready goes back to the crossbar
     port_out {o_hdr_ready} $merger_ready $ready_launch
     # Beat valid drives the framer's entry clock gates, the beat its cut logic and entries
@@ -197,7 +194,7 @@ switch $unit {
     # Output stream is a block output
     port_out {o_m_*} $block_out
     # Events follow the sink ready and feed the counters in the APB register file
-    port_out {o_event*} 2000
+    port_out {o_event*} 2000 {block gdp_out_framer}
     # Idle reaches the status register through the packet pipeline
     port_out {o_idle} $unit_idle
   }
@@ -212,8 +209,9 @@ switch $unit {
     port_in {i_frame_event*} 2050 gdp_out_framer
     # Idle from the packet pipeline passes the status read mux into the read data flop
     port_in {i_idle} [expr {$pipe_idle + 50}] $idle_launch
-    # APB response is a block output
-    port_out {o_prdata* o_pready o_pslverr} $block_out
+    # APB response is a block output, the ready gated by the reset
+    port_out {o_prdata* o_pslverr} $block_out
+    port_out {o_pready} $block_out {block gdp_pnr_tables}
     # Settings feed the PHV ready, the valid bit lookup and the framer's cut logic
     port_out {o_enable o_active_bank o_prog_valid* o_rb_hold o_max_len*} $logic_in
     # Program read for the decoder and updater

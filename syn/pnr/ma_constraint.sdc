@@ -26,10 +26,9 @@ set trees {
 lassign [dict get $trees $unit] tree_latency tree_early
 
 # Neighbours' clock at the ideal edge
-# One clock latency cannot differ by port, so io_clock carries none and each port delay below
-# adds the tree it counts from. One SDC serves both corners, so the WC hold check also takes the
-# BC launch, which is pessimistic there. The latency is set to zero explicitly, so that
-# make pnr-sta can read this file over a database whose io_clock had one.
+# Each port delay below adds the tree it counts from, because one clock latency cannot differ by
+# port. One SDC serves both corners, and the WC hold check takes the BC launch, which is
+# pessimistic there. The zero latency is explicit for make pnr-sta over an older database.
 create_clock -name io_clock -period $clk_period
 set_clock_latency -source 0 [get_clocks io_clock]
 
@@ -80,19 +79,17 @@ proc budget_ports {ports} {
   return $found
 }
 
-# Set the latest arrival of an input group after the clock reaches this unit's flops, and its
-# earliest change from the units that launch it
+# Budget an input group
+# The maximum counts from this unit's latest tree, the minimum from the ideal edge.
 proc port_in {ports arrival launch} {
   set found [budget_ports $ports]
   set_input_delay -max [expr {$::tree_latency + $arrival}] -clock io_clock $found
   set_input_delay -min [earliest $launch] -clock io_clock $found
 }
 
-# Set the time after the clock reaches this unit's flops by which an output group must be
-# valid, and the earliest time it may change
-# An output holds for the earliest tree of the units that launch it, this unit unless logic
-# passes an earlier launch through. The capturing unit times its inputs with the same figure,
-# so hold at a unit boundary is checked at both ends.
+# Budget an output group
+# An output holds for the earliest tree that launches it, this unit's own unless logic passes
+# an earlier launch through. The capturing unit times its input with the same figure.
 proc port_out {ports required {launch ""}} {
   set found [budget_ports $ports]
   if {$launch eq ""} {
@@ -132,7 +129,7 @@ set tile_select_out 450
 set key_phv_out 400
 
 # Sideband to the register file
-# Done pulses follow advance through two or three gates. Events and the busy flags feed
+# Done pulses follow the register file's request and advance through two or three gates. Events and the busy flags feed
 # counters, error bits and the CLEAR check, which need well under a cycle after them.
 set done_out 700
 set event_out 1200
@@ -152,11 +149,12 @@ set out_phv_out 2200
 set out_valid_out 600
 
 # Launches passed through logic
-# Advance comes from the output buffer's tail flop, the clear sweep ORs the register file's
-# CLEAR flop into the salu's, and the busy flag and events of the ingress follow the PHV valid
-# from the block port.
+# Advance comes from the output buffer's tail flop, and the clear sweep ORs the register
+# file's CLEAR flop into the salu's. The modified PHV passes the salu's results and the
+# ingress's carried PHV, and the ingress's busy flag and events follow the block's PHV valid.
 set advance_launch {gdp_ma_out}
 set clearing_launch {gdp_ma_apb_regs gdp_ma_salu}
+set out_phv_launch {gdp_ma_action gdp_ma_salu gdp_ma_ingress}
 set handshake_launch {block gdp_ma_ingress gdp_ma_out}
 
 switch $unit {
@@ -209,7 +207,7 @@ switch $unit {
     # Readback entry selects between the way tiles
     port_out {o_row_rd_entry*} $tile_select_out
     # Done pulse and events to the register file
-    port_out {o_row_done} $done_out {gdp_ma_out gdp_ma_match}
+    port_out {o_row_done} $done_out {gdp_ma_apb_regs gdp_ma_out gdp_ma_match}
     port_out {o_ev_*} $event_out {gdp_ma_out gdp_ma_match}
   }
   gdp_ma_salu {
@@ -247,20 +245,23 @@ switch $unit {
     port_out {o_instr[*]} $tile_select_out
     port_out {o_instr_apply o_act_rd_valid} $logic_in
     # Done pulse and events to the register file
-    port_out {o_act_read_done} $done_out {gdp_ma_out gdp_ma_action}
+    port_out {o_act_read_done} $done_out {gdp_ma_apb_regs gdp_ma_out gdp_ma_action}
     port_out {o_ev_*} $event_out {gdp_ma_out gdp_ma_action}
-    # Modified PHV into the output buffer
+    # Modified PHV into the output buffer, which passes the stateful outputs and the carried
+    # PHV through
     port_out {o_out_valid} $out_valid_out
-    port_out {o_out_phv* o_out_meta*} $out_phv_out
+    port_out {o_out_phv* o_out_meta*} $out_phv_out $out_phv_launch
   }
   gdp_ma_out {
     # PHV ready, reset and scan enable from the block ports
     port_in {i_phv_ready i_rst_n i_test_enable} $block_in block
     # Modified PHV from the action unit
     port_in {i_valid} [expr {$out_valid_out + $wire}] gdp_ma_action
-    port_in {i_phv[*] i_meta[*]} [expr {$out_phv_out + $wire}] gdp_ma_action
-    # PHV port is a block output
-    port_out {o_phv_*} $block_out
+    port_in {i_phv[*] i_meta[*]} [expr {$out_phv_out + $wire}] $out_phv_launch
+    # PHV port is a block output, the valid gated by the reset
+    port_out {o_phv_data* o_phv_bitmap* o_phv_prog* o_phv_offset* o_phv_l4_* o_phv_error} \
+      $block_out
+    port_out {o_phv_valid} $block_out {block gdp_ma_out}
     # Advance and busy come from the occupancy flops
     port_out {o_advance} $advance_out
     port_out {o_busy} $logic_in
@@ -278,15 +279,16 @@ switch $unit {
     port_in {i_act_rd_word*} [expr {$tile_out + $wire}] gdp_ma_action
     port_in {i_row_rd_entry*} [expr {$tile_select_out + $wire}] gdp_ma_match
     # Done pulses, busy flags, events and the clear sweep
-    port_in {i_act_read_done} [expr {$done_out + $wire}] {gdp_ma_out gdp_ma_action}
-    port_in {i_row_done} [expr {$done_out + $wire}] {gdp_ma_out gdp_ma_match}
+    port_in {i_act_read_done} [expr {$done_out + $wire}] {gdp_ma_apb_regs gdp_ma_out gdp_ma_action}
+    port_in {i_row_done} [expr {$done_out + $wire}] {gdp_ma_apb_regs gdp_ma_out gdp_ma_match}
     port_in {i_ingress_busy} [expr {$ingress_busy_out + $wire}] $handshake_launch
     port_in {i_bank_busy*} [expr {$bank_busy_out + $wire}] gdp_ma_ingress
     port_in {i_ev_*} [expr {$event_out + $wire}] \
       [concat $handshake_launch gdp_ma_match gdp_ma_action]
     port_in {i_clearing} [expr {$clearing_out + $wire}] $clearing_launch
-    # APB response is a block output
-    port_out {o_prdata* o_pready o_pslverr} $block_out
+    # APB response is a block output, the ready gated by the reset
+    port_out {o_prdata* o_pslverr} $block_out
+    port_out {o_pready} $block_out {block gdp_ma_apb_regs}
     # Settings, banks, staging and requests are flops
     port_out {o_enable o_active_bank o_cfg* o_clear o_act_* o_row_* o_ra_*} $logic_in
   }
