@@ -32,17 +32,6 @@ not complete, and weaknesses found by reading or by a test.
        the parser 27 cycles after the window and reaches the deparser a cycle
        later, so up to 37 beats wait. With 40 beats there is no stall, and no
        deadlock was seen with 32. The specification gives both sizes
-   * - A COMMIT or READBACK after a COMMIT waits for the PHV port
-     - ``o_pready`` stays low for as long as ``i_phv_ready`` does, and is
-       still low after 2,000 access cycles in each of the six stalls of
-       ``parser/top/cmd_stall`` (seeds 1 and 2, expected failures of
-       ``make test``)
-     - While a held PHV port stalls the parse pipeline, the first COMMIT's
-       action is not written, and the next COMMIT or READBACK holds
-       ``o_pready`` low until it is. The section Parse graph entries of the
-       parser interface specification allows this wait, but an APB access
-       must end within a bound that no other port sets, which is two access
-       cycles for a COMMIT and one for a READBACK
    * - Graph and program space of the standard graph
      - 62 of the 64 entries
      - Each header is emitted through a fixed-length slot, so each IPv4 IHL

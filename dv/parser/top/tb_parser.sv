@@ -2056,9 +2056,7 @@ module tb_parser;
     string port = bench.phv.ready.hold ? "with i_phv_ready low" : "with the PHV port free";
     fork
       begin
-        bench.apb.long_commit = (addr == REG_READBACK);
         bench.apb.write(addr, entry);
-        bench.apb.long_commit = 1'b0;
         done = 1'b1;
       end
       begin
