@@ -178,13 +178,13 @@ asap7. You name the unit, and a reduced size where it has one:
    make pnr UNIT=gdp_hdr_xbar UNIT_SIZE=lanes4
 
 Every unit runs from ``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc`` at
-3.125 ns, with the WC corner for setup and BC for hold, and its own
+3.125 ns, judged for setup and hold at both WC and BC, and its own
 ``syn/pnr/<unit>.mk`` sets its utilization and placement density. A unit
 under 40,000 cells runs at full size. The program table and the register file
 run together as ``gdp_pnr_tables``, with the 16 ``fakeregfile_32x46`` tiles as
 macros. When the flow ends, ``syn/pnr_report.py`` fails the target on a missing report or
-section, an unrouted net, a router DRC violation or negative slack at either
-corner, and it reports the enables of the clock gates on their own.
+section, an unrouted net, a router DRC violation or a negative setup or hold
+slack at WC or BC, and it reports the enables of the clock gates on their own.
 
 Area by unit
 ~~~~~~~~~~~~
@@ -294,7 +294,7 @@ crossbar's, which has timing after global routing only. Cells are
 counted after layout without fill and tap cells, and the area is the placed
 design area. The block's area figure stays the one from ``make synth``. The
 target of every row is the release check: every net routed, no DRC violation,
-and no negative setup slack at WC or hold slack at BC.
+and no negative setup or hold slack at WC or BC.
 
 .. list-table::
    :header-rows: 1

@@ -168,17 +168,18 @@ plan.
        ``apb_commit`` (a table word is written only by a COMMIT whose rules
        passed)
    * - LR-1
-     - Hold at a unit boundary is never checked. The unit SDC launched every
-       input from this unit's own latest tree, also for hold, and gave outputs
-       a hold requirement that cannot fail. The decoder's header length leaves
-       a 300 ps tree, passes the packet pipeline as a wire and is captured in
-       the crossbar's X1 control behind a 450 ps tree, about 100 ps short of
-       hold. The block constraints let the PHV inputs change 20 ps after the
+     - Hold at a unit boundary is checked only against a launch from the
+       capturing unit's own tree. The unit SDC launched every input from that
+       unit's latest tree, also for hold, and gave outputs a hold requirement
+       that cannot fail. The decoder's header length leaves a 300 ps tree,
+       passes the packet pipeline as a wire and is captured in the crossbar's
+       X1 control behind a 450 ps tree, about 100 ps short of hold by the
+       SDC's tree figures. The block constraints let the PHV inputs change 20 ps after the
        edge, while the unit layout timed them at 500 ps
      - high
      - Minimum delays count from the ideal edge. An input takes the earliest
-       BC tree of the unit that launches it, and each output must hold until
-       its own unit's figure, so both ends of a boundary are checked. Every
+       BC tree of the units that can launch it, and each output must hold
+       until the same time, so both ends of a boundary are checked. Every
        block port holds for 130 ps, as the interface specification states
      - ``make pnr UNIT=<unit>`` of each unit laid out, with setup and hold
        judged at both corners (results under Layout in the design document)

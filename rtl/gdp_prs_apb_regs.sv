@@ -355,8 +355,9 @@ module gdp_prs_apb_regs
   assign o_pready = pready_r & i_rst_n;
   assign o_pslverr = pslverr_r;
 
-  // Sequence COMMIT and READBACK. The TCAM writes the action in the cycle after the commit,
-  // which is the COMMIT's last access cycle, and no later access can meet a pending action.
+  // Sequence COMMIT and READBACK
+  // The TCAM writes the action in the COMMIT's last access cycle, so no later access meets it
+  // pending.
   assign o_commit = commit_pending_r;
   assign commit_pending_nxt = setup & commit_request;
   assign entry_idx_nxt = setup ? i_pwdata[ENTRY_IDX_W-1:0] : entry_idx_r;

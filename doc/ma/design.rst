@@ -203,7 +203,8 @@ Layout
 ``make synth BLOCK=ma`` gives 135,412 cells, too many to lay out at once, so
 ``make pnr BLOCK=ma UNIT=<unit>`` takes one unit at a time through the stock
 flow, as the deparser's layouts do. Every unit runs from ``syn/pnr/config.mk``
-and ``syn/pnr/ma_constraint.sdc`` at 3.125 ns, WC for setup and BC for hold,
+and ``syn/pnr/ma_constraint.sdc`` at 3.125 ns, judged for setup and hold at
+WC and BC,
 with the ``fakeregfile_128x64`` and ``fakeregfile_32x46`` tiles placed as
 macros with a halo of 2 um. The SDC gives every port of a unit its own minimum
 and maximum delay from what drives or loads it in the stage, and charges the

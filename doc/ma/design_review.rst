@@ -136,14 +136,15 @@ are runs of ``make test``: ``ma/top/<test>`` from ``dv/ma/top/tests.txt`` and
      - ``ma/top/err_w1c`` (a read and a write of one swept over every cycle
        around each event), ``ma/top/errors``, ``ma/top/regs``
    * - LR-1
-     - Hold at a unit boundary is never checked. The unit SDC launched every
-       input from this unit's own latest tree, also for hold, and gave outputs
-       a hold requirement that cannot fail, so a launch from a shallow tree was
-       never timed against a deeper capture
+     - Hold at a unit boundary is checked only against a launch from the
+       capturing unit's own tree. The unit SDC launched every input from that
+       unit's latest tree, also for hold, and gave outputs a hold requirement
+       that cannot fail. A launch from a shallow tree was not timed against a
+       deeper capture
      - high
      - Minimum delays count from the ideal edge. An input takes the earliest
-       BC tree of the unit that launches it, and each output must hold until
-       its own unit's figure, so both ends of a boundary are checked. Every
+       BC tree of the units that can launch it, and each output must hold
+       until the same time, so both ends of a boundary are checked. Every
        block port holds for 130 ps, as the interface specification states
      - ``make pnr BLOCK=ma UNIT=<unit>`` of each unit laid out, with setup and
        hold judged at both corners (results under Layout in the design

@@ -168,10 +168,10 @@ entry's action on ``o_action[p]``.
 ``i_commit_entry``. The value, mask and valid bit are written at the end of
 that cycle, and the action, kept in a pending register, at the end of the
 next cycle whatever ``i_advance`` does. The register file raises ``i_commit``
-in the first access cycle of a COMMIT. Commits are therefore at least three
-cycles apart, and one pending register is enough. The action lands in the
-COMMIT's second access cycle, before any later access can start, and the
-register file never waits for the TCAM. ``o_read_entry`` is the entry
+in the first access cycle of a COMMIT, so the action lands in its second,
+before any later access can start. Commits are at least three cycles apart,
+one pending register is enough, and the register file never waits for the
+TCAM. ``o_read_entry`` is the entry
 ``i_read_idx`` selects. Reset clears the valid bits only, and an action
 whose write falls in a reset cycle is dropped. Values, masks and actions sit
 behind one clock gate per entry.

@@ -148,10 +148,9 @@ own.
        ENABLE, and the three blocks share one APB master, so the register
        bus hangs
      - high
-     - The action is written one cycle after the value whatever the pipeline
-       does, in the COMMIT's second access cycle, and no access waits.
-       COMMIT takes two access cycles and READBACK one. A stall that meets
-       the action write holds the resolved actions as in PD-2
+     - The action write of PD-2 lands in the COMMIT's second access cycle,
+       so no access waits. COMMIT takes two access cycles and READBACK one
      - ``parser/top/cmd_stall``, ``parser/top/readback_wait``,
        ``parser/top/gen_change``, the stall commit cases of
-       ``parser/unit/stage``, ``parser/unit/apb``
+       ``parser/unit/stage``, the commands right after a COMMIT in
+       ``parser/unit/apb``
