@@ -122,7 +122,7 @@ if {[info exists ::env(GDP_NAMED)] && $::env(GDP_NAMED) ne ""} {
     }
     foreach corner $::env(CORNERS) {
       foreach {check min_max} {setup max hold min} {
-          set path [lindex [find_timing_paths {*}$range -path_delay $min_max -scenes $corner \
+        set path [lindex [find_timing_paths {*}$range -path_delay $min_max -scenes $corner \
           -group_path_count 1] 0]
         if {$path eq ""} {
           puts "corners: named path $label has no $check path at $corner"
