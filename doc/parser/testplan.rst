@@ -282,6 +282,22 @@ between its turn and phase 3, whose initial state waits in ``hold_r``.
      - smtbmc
      - cover, depth 30
      - As ``prs_drain``
+   * - ``prs_apb_commit``
+     - A COMMIT with ``i_pstrb[0]`` set takes exactly two access cycles.
+       ``o_commit`` pulses once, in its first access cycle, with the entry
+       index from ``i_pwdata``, and ``o_pready`` rises in the next cycle.
+       Every other access takes one cycle, two pulses are at least three
+       cycles apart, and no READBACK ends in the cycle after a pulse, when
+       the TCAM writes the action
+     - abc pdr
+     - unbounded
+     - The register file alone, with every other input free
+   * - ``prs_apb_cover``
+     - A COMMIT and a READBACK whose setup cycle follows the last cycle of
+       a COMMIT (both reached in step 6)
+     - smtbmc
+     - cover, depth 12
+     - As ``prs_apb_commit``
 
 The lemmas of ``prs_drain`` tie the tags to ``pending_x_r`` and
 ``hold_r.start.gen`` of ``gdp_prs_ingress`` and to ``valid_x_r``,
