@@ -307,6 +307,17 @@ and lemmas also stand as concurrent assertions with the same names in
 ``dv/parser/sva/gdp_prs_drain_sva.sv``, which is bound into
 ``gdp_parser_top`` and runs in every ``tb_parser`` test.
 
+The planted fault M22 of ``dv/mutants/parser_mutants.tsv`` survives its test
+and is waived as equivalent. ``formal/parser/prs_m22_equiv.eqy`` proves it
+with eqy against the design, in all 7,182 partitions of the ingress with the
+SAT strategy, in about 12 minutes. You run it from the copy that
+``dv/mutants/mutants.py run --block parser --only M22`` leaves:
+
+.. code-block:: sh
+
+   cd build/mutants-parser/M22
+   eqy -f -d ../../eqy-m22 ../../../formal/parser/prs_m22_equiv.eqy
+
 Coverage
 --------
 
