@@ -282,6 +282,22 @@ between its turn and phase 3, whose initial state waits in ``hold_r``.
      - smtbmc
      - cover, depth 30
      - As ``prs_drain``
+   * - ``prs_apb_commit``
+     - A COMMIT with ``i_pstrb[0]`` set takes exactly two access cycles.
+       ``o_commit`` pulses once, in its first access cycle, with the entry
+       index from ``i_pwdata``, and ``o_pready`` rises in the next cycle.
+       Every other access takes one cycle, two pulses are at least three
+       cycles apart, and no READBACK ends in the cycle after a pulse, when
+       the TCAM writes the action
+     - abc pdr
+     - unbounded
+     - The register file alone, with every other input free
+   * - ``prs_apb_cover``
+     - A COMMIT and a READBACK whose setup cycle follows the last cycle of
+       a COMMIT (both reached in step 6)
+     - smtbmc
+     - cover, depth 12
+     - As ``prs_apb_commit``
 
 The lemmas of ``prs_drain`` tie the tags to ``pending_x_r`` and
 ``hold_r.start.gen`` of ``gdp_prs_ingress`` and to ``valid_x_r``,
@@ -290,6 +306,17 @@ each stage, and say that a held X state waits only in phase 3. The properties
 and lemmas also stand as concurrent assertions with the same names in
 ``dv/parser/sva/gdp_prs_drain_sva.sv``, which is bound into
 ``gdp_parser_top`` and runs in every ``tb_parser`` test.
+
+The planted fault M22 of ``dv/mutants/parser_mutants.tsv`` survives its test
+and is waived as equivalent. ``formal/parser/prs_m22_equiv.eqy`` proves it
+with eqy against the design, in all 7,182 partitions of the ingress with the
+SAT strategy, in about 12 minutes. You run it from the copy that
+``dv/mutants/mutants.py run --block parser --only M22`` leaves:
+
+.. code-block:: sh
+
+   cd build/mutants-parser/M22
+   eqy -f -d ../../eqy-m22 ../../../formal/parser/prs_m22_equiv.eqy
 
 Coverage
 --------
