@@ -50,3 +50,15 @@ not complete, and weaknesses found by reading or by a test.
      - ``ext_bound``, ``kat`` with ``@ext_bound`` and the extraction
        testbench's ``longer_than_64`` corner run such headers, but the
        top-level cover points do not count them
+   * - Two planted faults on one stage line
+     - 29 different faults in 30 rows (``make mutants BLOCK=parser``)
+     - M07 and M33 plant the same change on the same line of
+       ``gdp_prs_stage.sv``, so their planted copies are identical. Both rows
+       build and their line is still there, so both stay in the table
+   * - No top-level test depends on the TCAM's held actions
+     - The held and the live action were equal in all 32 top-level lookups
+       that took a held action
+     - ``cmd_stall``, ``readback_wait``, ``gen_change``, ``commit_live`` and
+       ``stalls`` freeze the TCAM, but no held packet resolves on the entry
+       being changed in that stall. The stage testbench checks that case
+       against its model, and ``a_resolve_held_in_stall`` runs in every test

@@ -114,17 +114,17 @@ Features:
 | Latency, last window beat to PHV valid, idle block | fixed, at most 28 cycles | 27 cycles for both turns | `make test` (`parser/top/latency`) |
 | Input stalls at 100GbE wire pacing, 64 to 9,216 bytes | none | none in 238 frames at the top, and none for every length from 64 to 300 bytes and 9,216 bytes at the ingress | `make test` (`parser/top/wire_pace`, `parser/unit/ingress`) |
 | Single-beat burst | one every two cycles | six in consecutive cycles while the buffers fill, then one every two cycles | `make test` (`parser/top/burst`) |
-| Parser tests | pass | 52 runs (43 top-level, 9 unit) | `make test BLOCK=parser` |
+| Parser tests | pass | 54 runs (45 top-level, 9 unit) | `make test BLOCK=parser` |
 | Joined tests, parser, stage and deparser | pass | 16 runs pass, and the 32-beat full-rate run fails as listed | `make test BLOCK=joined` |
 | Cell area | under 45,000 um2 | 58,215 um2, misses after two attempts | `make synth BLOCK=parser` |
 | Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,000 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,431 ps register to register | `make synth BLOCK=parser` |
 | Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,586 ps arrival, 1,431 ps slack | `make synth BLOCK=parser` |
 | Lookup resolve cycle, TCAM port register to the stage state | within the cycle | 1,540 ps arrival, 1,475 ps slack | `make synth BLOCK=parser` |
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth BLOCK=parser` |
-| RTL lines and branches hit | 90 % each | 735 of 735 lines, 258 of 258 branches, 4 constant functions and 1 constant branch excluded | `make coverage BLOCK=parser` |
+| RTL lines and branches hit | 90 % each | 740 of 740 lines, 259 of 259 branches, 4 constant functions and 1 constant branch excluded | `make coverage BLOCK=parser` |
 | Cover points of the test plan | every bin hit | 24 of 24 points, every bin | `make coverage BLOCK=parser` |
-| Proofs and covers | pass, each with its depth | 11 of 11: the output buffer and the ingress packet path in order, unchanged and unduplicated (k-induction depth 3), a beat leaving within 5 ready cycles (pdr), the COMMIT and READBACK waits (pdr), STATUS.DRAIN set exactly while a packet of the old generation is in the capture or the stages (pdr, with the window data and the TCAM results left free), no input-to-output path but the reset (structural), and four covers | `make formal BLOCK=parser` |
-| Planted faults | 30, at most 2 waived | 29 killed, 1 waived as equivalent, 6 rows drawn again after area changes removed their lines | `make mutants BLOCK=parser` |
+| Proofs and covers | pass, each with its depth | 11 of 11: the output buffer and the ingress packet path in order, unchanged and unduplicated (k-induction depth 3), a beat leaving within 5 ready cycles (pdr), a COMMIT in exactly two access cycles and every other access in one (pdr), STATUS.DRAIN set exactly while a packet of the old generation is in the capture or the stages (pdr, with the window data and the TCAM results left free), no input-to-output path but the reset (structural), and four covers (depths 10, 12, 12 and 30) | `make formal BLOCK=parser` |
+| Planted faults | 30, at most 2 waived | 29 killed, 1 waived (M22, proved equivalent by eqy), 6 rows drawn again after area changes removed their lines | `make mutants BLOCK=parser` |
 | Layout | every net routed, no DRC violation, no negative slack at WC and BC | not laid out | `make pnr`, no configuration yet |
 | Gate-level checks | pass | reset from X (595 checks) and traffic from X (52) pass on the current netlist, top-level part not run | `make gls BLOCK=parser` |
 
