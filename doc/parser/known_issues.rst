@@ -56,8 +56,8 @@ not complete, and weaknesses found by reading or by a test.
        ``gdp_prs_stage.sv``, so their planted copies are identical. Both rows
        build and their line is still there, so both stay in the table
    * - No top-level test depends on the TCAM's held actions
-     - The held and the live action were equal in all 32 top-level lookups
-       that took a held action
+     - ``cmd_stall`` still passed with the TCAM's hold select removed, in a
+       copy of the tree run outside ``make test``
      - ``cmd_stall``, ``readback_wait``, ``gen_change``, ``commit_live`` and
        ``stalls`` freeze the TCAM, but no held packet resolves on the entry
        being changed in that stall. The stage testbench checks that case
