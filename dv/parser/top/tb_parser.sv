@@ -1817,9 +1817,8 @@ module tb_parser;
   int unsigned cmd_held_new;
   int unsigned cmd_tears    [2];
 
-  // Versions of the UDP port entry, the TCP port entry and the last destination options entry.
-  // Old and new keys match different packets, so a new key with an old action shows, and so does
-  // an old key with a new action.
+  // Build the versions of the UDP port, TCP port and last destination options entries
+  // Old and new keys match different packets, so a torn entry shows in either direction.
   function automatic prs_entry_t cmd_entry(int kind, int version);
     bit [15:0] udp_ports[3] = '{16'd1000, 16'd2000, 16'd3000};
     bit [15:0] tcp_ports[3] = '{16'd80, 16'd443, 16'd8080};
@@ -1855,7 +1854,7 @@ module tb_parser;
     return prs_clean_entry(entry);
   endfunction
 
-  // Ethernet, IPv4 or IPv6 with destination options, UDP or TCP by destination port
+  // Load a graph of Ethernet, IPv4 or IPv6 with destination options, and UDP or TCP by port
   function automatic void cmd_graph();
     prs_graph_gen gen = bench.gen;
     bit [40:0] two = key(0, 8'hFF, 8'hFF);
@@ -1969,7 +1968,8 @@ module tb_parser;
     void'(bench.source.push(item));
   endtask
 
-  // First image a packet can read. A COMMIT that ended before the window is in force for it.
+  // Find the first image a packet can read
+  // A COMMIT that ended before the packet's window is in force for it.
   function automatic int cmd_image_at(int cycle);
     int image = 0;
     foreach (cmd_in_force[k]) if (cmd_in_force[k] <= cycle) image = k;

@@ -27,9 +27,9 @@ module tb_stage;
 
   // One cycle of a stall script: advance or stall, with or without a commit
   typedef struct {
-    bit          adv;
+    bit          advance;
     bit          commit;
-    int unsigned idx;
+    int unsigned index;
     entry_t      entry;
   } script_step_t;
 
@@ -651,7 +651,7 @@ module tb_stage;
     end
 
     // Decide the stall, forcing an advance where a commit is placed on a lookup
-    adv = scripted ? scripted_step.adv : due_sched || ($urandom_range(99) >= stall_percent);
+    adv = scripted ? scripted_step.advance : due_sched || ($urandom_range(99) >= stall_percent);
     if (gen_flip_per_mille != 0 && $urandom_range(999) < gen_flip_per_mille) start_gen = ~start_gen;
 
     // Play the ingress
@@ -683,7 +683,7 @@ module tb_stage;
     if (scripted) begin
       if (scripted_step.commit) begin
         if (last_commit) fail("scripted commit meets a busy TCAM");
-        req.idx   = scripted_step.idx;
+        req.idx   = scripted_step.index;
         req.entry = scripted_step.entry;
         commit    = 1'b1;
       end
@@ -1242,13 +1242,14 @@ module tb_stage;
     end
   endtask
 
-  function automatic script_step_t script_step(bit adv, bit commit = 1'b0, entry_t entry = '0);
-    script_step_t step_now;
-    step_now.adv = adv;
-    step_now.commit = commit;
-    step_now.idx = CHANGED_ENTRY;
-    step_now.entry = entry;
-    return step_now;
+  function automatic script_step_t script_step(bit advancing, bit commit = 1'b0,
+                                               entry_t entry = '0);
+    script_step_t result;
+    result.advance = advancing;
+    result.commit = commit;
+    result.index = CHANGED_ENTRY;
+    result.entry = entry;
+    return result;
   endfunction
 
   // Commits around the fourth lookup while the pipeline stalls
