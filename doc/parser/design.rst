@@ -187,10 +187,10 @@ advance, when the match registers load the new compare. A second commit in
 the same stall leaves the copies alone. ``o_hit`` needs no copy, because it
 depends on the match registers only.
 
-The copies take 5 x 83 flops behind one clock gate and one freeze flop, about
-180 um2 by the platform's cell areas. The area table under Layout was
-measured without them. On the resolve path they add one two-input mux after
-the one-hot action select, and its select comes from the freeze flop.
+The copies take 5 x 83 flops behind one clock gate and one freeze flop, and
+``make synth BLOCK=parser`` gives the TCAM 624 um2 more with them. On the
+resolve path they add one two-input mux after the one-hot action select, and
+its select comes from the freeze flop.
 
 Each ternary bit is split once, for all five ports, into a bit that rejects a
 key bit of one (value and mask set) and a bit that rejects a key bit of zero
@@ -326,7 +326,7 @@ setup slack, with ideal clocks and no wire load.
 
 ``make synth BLOCK=parser`` gives the area of each unit against its row in the
 plan. The plan's rows and a margin of 3,100 um2 add up to the block's target
-of 45,000 um2, which the block misses at 58,215 um2.
+of 45,000 um2, which the block misses at 58,856 um2.
 
 .. list-table::
    :header-rows: 1
@@ -339,13 +339,13 @@ of 45,000 um2, which the block misses at 58,215 um2.
      - 20,704
      - 10,500
    * - ``gdp_prs_stage``, five, with two window copies each
-     - 16,167
+     - 16,198
      - 14,500
    * - ``gdp_prs_tcam``, 64 entries and five lookup ports
-     - 13,422
+     - 14,046
      - 10,500
    * - ``gdp_prs_csum``
-     - 3,265
+     - 3,243
      - 2,000
    * - ``gdp_prs_ingress``, two window buffers
      - 2,781
@@ -354,13 +354,14 @@ of 45,000 um2, which the block misses at 58,215 um2.
      - 1,560
      - 1,200
    * - ``gdp_prs_apb_regs``
-     - 316
+     - 325
      - 1,200
 
 Extraction has had two area attempts. The first built the lanes as 256-byte
 rotators in four-way levels and measured 28,626 um2 for extraction and
 66,125 um2 for the block. The second, the 64-byte funnel and placement
-described under Extraction, measured 20,704 um2 and 58,215 um2. The five lanes
+described under Extraction, measured 20,704 um2 and 58,215 um2, and the
+block came to 58,856 um2 with the TCAM's held actions. The five lanes
 still select 64 bytes out of a 256-byte window and place them anywhere in 224
 bytes, so the lane structure, not its coding, sets the rest of the miss.
 
@@ -400,8 +401,8 @@ cell, in the same parts as the deparser's checks:
 
 Icarus 13 cannot compile the reference model, so the traffic part's expected
 values are written into its testbench. The model gives the same values under
-Verilator. The two Icarus parts take about 10 minutes and up to 6 GB. The
-results below are from the netlist with the funnel-and-place lanes.
+Verilator. The two Icarus parts took about 3 minutes in their last run, on
+the netlist with the TCAM's held actions, which gave the results below.
 
 .. list-table::
    :header-rows: 1

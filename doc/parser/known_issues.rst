@@ -12,7 +12,7 @@ not complete, and weaknesses found by reading or by a test.
      - Figure
      - Reason
    * - Cell area misses its target
-     - 58,215 um2 against 45,000 um2 after two attempts, with extraction at
+     - 58,856 um2 against 45,000 um2 after two attempts, with extraction at
        20,704 um2 against its row of 10,500 um2 (``make synth BLOCK=parser``)
      - Five lanes each select 64 bytes out of a 256-byte window and place
        them anywhere in the 224-byte PHV. Area by unit in the parser design

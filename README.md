@@ -116,10 +116,10 @@ Features:
 | Single-beat burst | one every two cycles | six in consecutive cycles while the buffers fill, then one every two cycles | `make test` (`parser/top/burst`) |
 | Parser tests | pass | 54 runs (45 top-level, 9 unit) | `make test BLOCK=parser` |
 | Joined tests, parser, stage and deparser | pass | 16 runs pass, and the 32-beat full-rate run fails as listed | `make test BLOCK=joined` |
-| Cell area | under 45,000 um2 | 58,215 um2, misses after two attempts | `make synth BLOCK=parser` |
-| Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,000 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,431 ps register to register | `make synth BLOCK=parser` |
-| Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,586 ps arrival, 1,431 ps slack | `make synth BLOCK=parser` |
-| Lookup resolve cycle, TCAM port register to the stage state | within the cycle | 1,540 ps arrival, 1,475 ps slack | `make synth BLOCK=parser` |
+| Cell area | under 45,000 um2 | 58,856 um2, misses after two attempts | `make synth BLOCK=parser` |
+| Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,084 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,417 ps register to register | `make synth BLOCK=parser` |
+| Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,601 ps arrival, 1,417 ps slack | `make synth BLOCK=parser` |
+| Lookup resolve cycle, TCAM port register to the stage state | within the cycle | 1,557 ps arrival, 1,458 ps slack | `make synth BLOCK=parser` |
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth BLOCK=parser` |
 | RTL lines and branches hit | 90 % each | 740 of 740 lines, 259 of 259 branches, 4 constant functions and 1 constant branch excluded | `make coverage BLOCK=parser` |
 | Cover points of the test plan | every bin hit | 24 of 24 points, every bin | `make coverage BLOCK=parser` |
