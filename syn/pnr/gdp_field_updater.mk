@@ -10,3 +10,7 @@ export PLACE_DENSITY = 0.50
 
 # Place the 4,577 pins one track apart, the default spacing leaves room for 4,188
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Repair hold to 30 ps
+# The routed wires took up to 20 ps of hold slack at BC from the patch outputs after the repair.
+export HOLD_SLACK_MARGIN = 30
