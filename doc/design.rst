@@ -247,10 +247,11 @@ chains start at the framer, and the head control carries the decoder's header
 length through the packet pipeline. The block's ports take the 130 ps of the
 interface specification.
 
-The SDC gives each unit a latest tree at WC and a lower bound on its earliest
-flop at BC, 45 % of the latest, which is the ratio the framer's tree came out
-at. ``make pnr`` reports the trees that each layout got, so you can check both
-figures. One SDC serves both corners, so the hold check at WC also takes the
+The SDC gives each unit a latest tree at WC and an earliest flop at BC, 45 %
+of the latest rounded down to 10 ps. The earliest figure is what a unit's
+neighbours assume, and a unit whose tree comes out earlier meets it with hold
+buffers on its outputs. ``make pnr`` reports the trees that each layout got.
+Because one SDC serves both corners, the hold check at WC also takes the
 launch at BC, which is pessimistic. The flow repairs it with hold buffers, and
 ``syn/pnr/cts_repair.tcl`` raises the flow's cap on them after CTS.
 

@@ -7,11 +7,10 @@ set clk_period 3125
 set clk_port [get_ports i_clk]
 create_clock -name core_clock -period $clk_period $clk_port
 
-# Clock trees of the units after CTS
-# Each pair is the latest flop at WC and a lower bound on the earliest flop at BC. The maximum
-# delays count from this unit's latest tree, as if its neighbours were clocked with it. The
-# minimum delays count from the ideal edge and take the earliest tree of the unit that
-# launches the port, so a launch from a shallow tree is timed against a deeper capture.
+# Clock trees of the units after CTS (latest flop at WC, earliest at BC)
+# The earliest figure is what the neighbours assume. A unit whose tree comes out earlier meets
+# it with hold buffers on its outputs. Maximum delays count from this unit's latest tree, and
+# minimum delays from the ideal edge with the earliest tree of the launching units.
 set trees {
   gdp_valid_decoder {300 130}
   gdp_hdr_xbar {450 200}

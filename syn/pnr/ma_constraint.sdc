@@ -7,13 +7,12 @@ set clk_period 3125
 set clk_port [get_ports i_clk]
 create_clock -name core_clock -period $clk_period $clk_port
 
-# Clock trees of the units after CTS
-# Each pair is the latest flop at WC and a lower bound on the earliest flop at BC. The latest
-# figures are the measured trees of the deparser units with the nearest count of gated flops
-# and tiles, and the earliest are 45 % of them, the ratio the deparser's framer came out at.
-# The maximum delays count from this unit's latest tree, as if its neighbours were clocked with
-# it. The minimum delays count from the ideal edge and take the earliest tree of the unit that
-# launches the port, so a launch from a shallow tree is timed against a deeper capture.
+# Clock trees of the units after CTS (latest flop at WC, earliest at BC)
+# The latest figures are the deparser's units with the nearest count of gated flops and tiles,
+# and the earliest are 45 % of them, rounded down to 10 ps. The earliest figure is what the
+# neighbours assume. A unit whose tree comes out earlier meets it with hold buffers on its
+# outputs. Maximum delays count from this unit's latest tree, and minimum delays from the ideal
+# edge with the earliest tree of the launching units.
 set trees {
   gdp_ma_ingress {480 210}
   gdp_ma_key {300 130}
