@@ -244,8 +244,9 @@ unit. Hold at a unit boundary is therefore checked at both ends, and a launch
 from a shallow tree is timed against a deeper capture. Where logic passes an
 earlier launch through a unit, the output takes that launch: the ready and idle
 chains start at the framer, and the head control carries the decoder's header
-length through the packet pipeline. The block's ports take the 130 ps of the
-interface specification.
+length through the packet pipeline. The block's ports take the figures of the
+interface specification, with hold from the ideal edge and setup from the
+unit's latest tree like any other port.
 
 The SDC gives each unit a latest tree at WC and an earliest flop at BC, 45 %
 of the latest rounded down to 10 ps. The earliest figure is what a unit's
