@@ -1195,12 +1195,26 @@ module tb_stage;
     drain();
   endtask
 
+  // Send a packet that looks up the changed entry, behind a lead packet on the Y turn
+  task automatic send_changed_case(packet_c p, int turn);
+    packet_c lead;
+    if (turn == 1) begin
+      lead = directed("lead packet", 8'h50, 0, NO_MATCH, 0);
+      lead.finish();
+      send(lead);
+    end
+    send(p);
+    drain();
+    if ((p.turn_y != turn[0]) && p.left) begin
+      fail($sformatf("%s took the other turn", p.name));
+    end
+  endtask
+
   // Commits that meet a lookup of the changed entry
   task automatic run_commit_cases();
     string   when_name[3] = '{"the cycle before its compare", "its compare", "its resolve"};
     int      shift    [3] = '{-1, 0, 1};
     packet_c p;
-    packet_c lead;
 
     $display("tb_stage: commits against the fourth lookup");
     for (int turn = 0; turn < 2; turn++) begin
@@ -1225,16 +1239,7 @@ module tb_stage;
           p.sched_idx = CHANGED_ENTRY;
           p.sched_entry = new_changed_entry(keep[0]);
           p.finish();
-          if (turn == 1) begin
-            lead = directed("lead packet", 8'h50, 0, NO_MATCH, 0);
-            lead.finish();
-            send(lead);
-          end
-          send(p);
-          drain();
-          if ((p.turn_y != turn[0]) && p.left) begin
-            fail($sformatf("%s took the other turn", p.name));
-          end
+          send_changed_case(p, turn);
           load(CHANGED_ENTRY, old_changed_entry());
           wait_commits();
         end
@@ -1267,7 +1272,6 @@ module tb_stage;
     entry_t changed;
     entry_t other;
     packet_c p;
-    packet_c lead;
     int unsigned frozen_before;
 
     $display("tb_stage: commits against the fourth lookup in a stall");
@@ -1321,17 +1325,8 @@ module tb_stage;
           p.script_lookup = 3;
           p.script_shift = shift[c];
           p.finish();
-          if (turn == 1) begin
-            lead = directed("lead packet", 8'h50, 0, NO_MATCH, 0);
-            lead.finish();
-            send(lead);
-          end
           frozen_before = frozen_cycles;
-          send(p);
-          drain();
-          if ((p.turn_y != turn[0]) && p.left) begin
-            fail($sformatf("%s took the other turn", p.name));
-          end
+          send_changed_case(p, turn);
           if (c != 2 && frozen_cycles == frozen_before) begin
             fail($sformatf("%s never froze the TCAM", p.name));
           end
