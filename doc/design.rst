@@ -291,103 +291,100 @@ every pipeline stage keeps the longest path it has at full size.
 Results
 ~~~~~~~
 
-Each row is one run of ``make pnr`` with the unit and size given, but the
-crossbar's, which has timing after global routing only. Cells are
-counted after layout without fill and tap cells, and the area is the placed
-design area. The block's area figure stays the one from ``make synth``. The
-target of every row is the release check: every net routed, no DRC violation,
-and no negative setup or hold slack at WC or BC.
+Each row is one run of ``make pnr`` with the unit and size given, on the
+current RTL, ``syn/pnr/config.mk``, unit settings and SDC. Cells are counted
+after layout without fill and tap cells, and the area is the placed design
+area. The block's area figure stays the one from ``make synth``. The target of
+every row is the release check: every net routed, no DRC violation, and no
+negative setup or hold slack at WC or BC. No run left a DRC violation or an
+unrouted net.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 9 8 9 9 14 17
+   :widths: 24 9 8 9 9 9 9 23
 
    * - Unit, size
-     - Constraints
      - Cells
      - Area (um2)
-     - Setup slack WC (ps)
-     - Hold slack BC (ps)
-     - Clock gate enables, setup WC / hold BC (ps)
-     - DRC violations
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Clock gate enables, worst setup / hold (ps)
    * - ``gdp_out_framer``
-     - current
-     - 3,803
-     - 648
-     - 65.2
-     - 34.1
-     - 461.1 / 127.5
-     - 0
-   * - ``gdp_pkt_pipe``, 35 % utilization
-     - current
-     - 43,825
-     - 7,854
-     - 50.0
-     - 2.4
-     - 848.3 / 319.1
-     - 0
+     - 5,880
+     - 798
+     - 64.5
+     - 13.3
+     - 289.0
+     - 34.3
+     - 1,759.8 / 125.7
    * - ``gdp_payload_merger``
-     - current
-     - 14,283
-     - 1,860
-     - 84.4
-     - 8.0
-     - 1,183.7 / 172.9
-     - 0
-   * - ``gdp_valid_decoder``, hold repaired to 10 ps
-     - current
-     - 16,864
-     - 2,812
-     - 102.7
-     - 8.1
-     - 868.7 / 341.3
-     - 0
+     - 17,665
+     - 2,108
+     - 16.9
+     - 15.3
+     - 271.6
+     - 11.7
+     - 1,128.7 / 175.8
+   * - ``gdp_valid_decoder``
+     - 19,093
+     - 2,974
+     - 102.1
+     - 38.5
+     - 301.1
+     - 8.3
+     - 868.7 / 151.3
    * - ``gdp_pnr_tables``, 16 tiles as macros
-     - current
-     - 15,044
-     - 3,576
-     - 36.4
-     - 4.0
+     - 15,242
+     - 3,590
+     - 37.7
+     - 61.5
+     - 299.2
+     - 7.5
      - no clock gate
-     - 0
-   * - ``gdp_field_updater``, ``ip4sums0``
-     - current
-     - 39,015
-     - 4,290
-     - 217.2
-     - 10.4
-     - 830.6 / 384.6
-     - 0
-   * - ``gdp_hdr_xbar``, ``lanes4``, 25 % utilization, after global routing
-       (``make pnr-sta PNR_STAGE=grt``)
-     - without the uncertainty
-     - 29,930 after synthesis
-     -
-     - 121.0
-     - 37.3
-     - 1,351.7 / 247.3
-     - not routed
+   * - ``gdp_field_updater``, ``ip4sums0``, hold repaired to 30 ps
+     - 39,837
+     - 4,348
+     - 148.1
+     - 42.1
+     - 342.8
+     - 12.2
+     - 818.6 / 150.7
 
 The worst setup path of each unit ends at a port, against the budget that the
-SDC gives it (the framer's ``o_beat_ready``, the merger's ``o_hdr_ready``, the
-decoder's ``o_emitted_p2``, the program word ``o_prog`` of the tables).
+SDC gives it (the framer's ``o_beat_ready``, the merger's ``o_beat_valid``
+from its header input, the decoder's ``o_emitted_p2``, the program word
+``o_prog`` of the tables, the updater's ``o_patch``).
 
-Every routed unit ran on the current RTL and SDC, and the crossbar on the RTL
-before the width names. The decoder and the tables ran with the hold repair
-margin of 10 ps that ``syn/pnr/config.mk`` now sets, and the other units
-before it. Yosys
-equivalence checks (``equiv_make``, ``equiv_simple`` and ``equiv_induct``),
-which no make target runs, proved the layout parameters and the width names
-equal to the RTL before them, with 27,390 of 27,390 and 115,151 of 115,151
-cells proven.
+The clock trees came out between 88 and 107 ps for the earliest flop at BC
+and between 203 and 246 ps for the latest at WC, inside the SDC's latest
+figures and earlier than its earliest ones. Each unit therefore holds its
+outputs with hold buffers, and the WC hold check adds more (see Constraints).
+The framer took 2,078 hold buffers, the merger 3,486, the decoder 2,409, the
+tables 1,764 and the updater 616, so the routed units have 1.1 to 2.2 times
+their cells after synthesis.
 
-The first runs of the decoder and the tables against the current SDC ended
-short of hold at BC, the decoder by 0.8 ps on a flop-to-flop shift of the slot
-map whose clock leaves differ by 23 ps, and the tables by up to 4.7 ps on the
-write data of two tiles, whose hold time is 50 ps. The flow repairs hold
-before detailed routing, and the routed wires moved those paths after the
-repair. ``syn/pnr/config.mk`` therefore repairs hold to 10 ps, and the second
-runs met with 8.1 and 4.0 ps.
+The first run of the updater ended 10.7 ps short of hold at BC on its patch
+outputs, which had 10 ps of slack after the repair and lost 20 ps to the
+routed wires. ``syn/pnr/gdp_field_updater.mk`` repairs its hold to 30 ps,
+and the second run met.
+
+Two units have no routed layout against the current SDC. The packet
+pipeline's last layout met every net routed, no DRC violation, 50.0 ps of
+setup slack at WC and 2.4 ps of hold slack at BC under the earlier SDC, which
+gave no unit boundary or block port a real hold check, and it did not judge
+WC hold or BC setup. Its detailed routing took 3.5 hours at up to 18.7 GB,
+described below. The crossbar has timing after global routing only, at
+``lanes4`` and 25 % utilization under the earlier SDC and without the clock
+uncertainty (``make pnr-sta UNIT=gdp_hdr_xbar UNIT_SIZE=lanes4
+PNR_STAGE=grt``): 121.0 ps of setup slack at WC and 37.3 ps of hold slack at
+BC.
+
+The crossbar's layout parameter (``GATHER_LANES``) and the width names were
+proved equal to the RTL before them by Yosys equivalence checks
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct``), which no make target
+runs, with 27,390 of 27,390 and 115,151 of 115,151 cells proven.
 
 Detailed routing
 ~~~~~~~~~~~~~~~~
@@ -403,8 +400,8 @@ converged after nine passes (20,267, 4,193, 3,994, 150, 17, 4, 4, 1, 1 and
 none) in 3.5 hours at up to 18.7 GB. It passes ``make pnr`` with no change to
 the unit, so the earlier runs were only stopped too early.
 
-The other units converge the same way. Their violations after each pass
-were:
+The other units converge the same way. In their runs above, their
+violations after each pass were:
 
 .. list-table::
    :header-rows: 1
@@ -413,22 +410,25 @@ were:
    * - Unit
      - Violations after each pass
      - Time, peak memory
+   * - ``gdp_out_framer``
+     - 560, 36, 13, none
+     - 5 min, 2.5 GB
    * - ``gdp_payload_merger``
-     - 2,913, 480, 309, 9, 6, 4, 4, none
-     - 36 min, 5.4 GB
-   * - ``gdp_valid_decoder`` (second run)
-     - 2,043, 198, 73, none
-     - 27 min, 5.8 GB
+     - 4,371, 514, 338, 7, none
+     - 23 min, 5.6 GB
+   * - ``gdp_valid_decoder``
+     - 3,290, 219, 87, 3, none
+     - 13 min, 6.2 GB
+   * - ``gdp_pnr_tables``
+     - 4,878, 906, 792, 25, 1, 1, none
+     - 25 min, 6.5 GB
    * - ``gdp_field_updater``, ``ip4sums0``
-     - 17,560, 6,536, 6,053, 406, 25, 3, 2, 2, none
-     - 84 min, 12.4 GB
-   * - ``gdp_pnr_tables`` (second run)
-     - 4,196, 877, 734, 40, none
-     - 32 min, 6.1 GB
+     - 20,046, 6,583, 6,422, 457, 42, 24, 23, 23, none
+     - 73 min, 13.6 GB
 
-``make pnr-drc-bins`` binned the violations of its second pass by the cell
-master under each one and by its distance from the die edge and the nearest
-port:
+``make pnr-drc-bins`` binned the violations of the packet pipeline's second
+pass by the cell master under each one and by its distance from the die edge
+and the nearest port:
 
 .. list-table::
    :header-rows: 1
