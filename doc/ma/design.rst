@@ -204,9 +204,8 @@ Layout
 ``make pnr BLOCK=ma UNIT=<unit>`` takes one unit at a time through the stock
 flow, as the deparser's layouts do. Every unit runs from ``syn/pnr/config.mk``
 and ``syn/pnr/ma_constraint.sdc`` at 3.125 ns, judged for setup and hold at
-WC and BC,
-with the ``fakeregfile_128x64`` and ``fakeregfile_32x46`` tiles placed as
-macros with a halo of 2 um. The SDC gives every port of a unit its own minimum
+WC and BC, with the ``fakeregfile_128x64`` and ``fakeregfile_32x46`` tiles
+placed as macros with a halo of 2 um. The SDC gives every port of a unit its own minimum
 and maximum delay from what drives or loads it in the stage, and charges the
 80 ps setup and 20 ps hold uncertainty at the capturing flop. Its clock tree
 delays are estimates taken from the deparser's units of similar size. For the
@@ -229,13 +228,11 @@ configuration and timed this way:
    * - ``gdp_ma_match``, 12 tiles
      - 11,262
      - 131.0
-     - met: 11,633 cells, 4,730 um2, 10.9 ps setup at WC, 11.8 ps hold at
-       BC, no DRC violation, detailed routing 22 minutes at 6.3 GB
-   * - ``gdp_ma_salu``, 8 tiles
+     - missed after two runs, best 3.1 ps short of setup at WC
+   * - ``gdp_ma_salu``, 8 tiles, hold repaired to 30 ps
      - 14,512
      - 111.6
-     - met: 17,542 cells, 4,017 um2, 12.4 ps setup at WC, 7.3 ps hold at
-       BC, no DRC violation, detailed routing 27 minutes at 6.7 GB
+     - met
    * - ``gdp_ma_action``, 10 tiles
      - 41,018
      - 82.3
@@ -251,20 +248,72 @@ configuration and timed this way:
    * - ``gdp_ma_out``
      - 9,855
      - 392.3
-     - met: 13,620 cells, 1,934 um2, 85.1 ps setup at WC, 2.7 ps hold at
-       BC, no DRC violation, 35 minutes at 5.6 GB
+     - met
    * - ``gdp_ma_apb_regs``
      - 12,169
      - 153.3
      - not run
 
-The worst routed setup path of each unit ends at a port budget: the output
-buffer's PHV input from the action unit (2,250 ps), the match unit's
-``o_row_done`` and the stateful ALUs' ``o_clearing``. After routing, the
-forwarded update loop of the stateful ALUs has 1,592.6 ps of setup slack at
-WC and 62.7 ps of hold slack at BC, the array read into the update 1,297.3
-and 273.0 ps, and the match way read address 1,781.5 ps of setup slack. Its clock tree came out at about
-288 ps against the 350 ps that the SDC assumes.
+The routed units gave the results below, each from ``make pnr BLOCK=ma
+UNIT=<unit>`` on the current RTL, unit settings and SDC, with no DRC
+violation and no unrouted net. The output buffer was laid out under the SDC
+before its PHV input and valid output took their current launches, and ``make
+pnr-sta BLOCK=ma UNIT=gdp_ma_out`` timed it again against the current one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 9 8 9 9 9 9 27
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Detailed routing
+   * - ``gdp_ma_out``
+     - 24,714
+     - 2,742
+     - 50.0
+     - 8.8
+     - 301.1
+     - 7.7
+     - 42 min, 6.3 GB
+   * - ``gdp_ma_salu``
+     - 19,589
+     - 4,165
+     - 11.0
+     - 53.0
+     - 78.7
+     - 23.8
+     - 31 min, 7.0 GB
+   * - ``gdp_ma_match``, first run
+     - 13,105
+     - 4,837
+     - -3.1
+     - 34.3
+     - 156.7
+     - 16.2
+     - 22 min, 7.0 GB
+
+The output buffer took 11,094 hold buffers, most of them on its 1,792-bit PHV
+input, which may change 150 ps after the edge while its flops see the clock
+at up to 288 ps at WC (see the hold model in Gerlach-DPRS design). The first
+run of the stateful ALUs ended 8.0 ps short of hold at BC on the write pins of
+one array tile, whose routed clock came out slower than at the repair, and
+``syn/pnr/gdp_ma_salu.mk`` repairs their hold to 30 ps. In the match unit,
+the readback entry select from ``rd_row_r`` fans out to every bit of
+``o_row_rd_entry`` and misses the port's budget of 450 ps after the tree. The
+first run ended 3.1 ps short and the second, with a setup repair margin of
+20 ps, 7.8 ps short, on ``o_row_rd_entry[72]`` both times.
+
+After routing, the forwarded update loop of the stateful ALUs has 1,462.9 ps
+of setup slack at WC and 61.4 ps of hold slack at BC, the array read into the
+update 1,250.8 and 269.9 ps, and the match way read address 1,652.5 ps of
+setup slack at WC and 34.1 ps of hold slack at BC. The latest flops came out
+at 288 ps at WC in the output buffer, 331 ps in the match unit and 353 ps in
+the stateful ALUs, against the 350, 350 and 300 ps that the SDC assumes.
 
 ``make synth BLOCK=ma`` times the whole netlist before placement with ideal
 clocks and no wires, and its report names the paths below, each with its
