@@ -4,7 +4,7 @@ Known issues
 Every test in ``make test`` and every proof in ``make formal`` passes, and no
 test or proof is listed here as a known failure. The items below are targets
 not yet met or measured, checks that are not complete, and weaknesses found by
-reading or by the gate-level checks. The first is a release check.
+reading or by the gate-level checks. The first two are release checks.
 
 .. list-table::
    :header-rows: 1
@@ -21,6 +21,24 @@ reading or by the gate-level checks. The first is a release check.
        15 GB and over an hour for its first pass, and the machine's layout
        time went to the other six units first. Layout in the design gives the
        attempts
+   * - Packet pipeline not laid out against the current constraints
+     - Last layout met 50.0 ps of setup at WC and 2.4 ps of hold at BC under
+       the earlier SDC, without WC hold or BC setup judged
+       (``make pnr UNIT=gdp_pkt_pipe``)
+     - Its detailed routing took 3.5 hours at up to 18.7 GB, so it cannot
+       run beside another layout, and the other units ran first. About 2,000
+       of its inputs come from the block's PHV port, which may change 130 ps
+       after the edge while its tree is about 480 ps deep at WC, so the WC
+       hold check will add many hold buffers to a unit whose routing was
+       already the slowest
+   * - Hold buffers from the WC hold check
+     - 616 to 3,486 hold buffers a unit, and 1.1 to 2.2 times the cells after
+       synthesis (``make pnr UNIT=<unit>``)
+     - One SDC serves both corners, so the hold check at WC takes the
+       earliest launches of BC and the block ports' 130 ps, which is
+       pessimistic there. Figures for each corner need an SDC for each, which
+       the stock flow does not read. The block's area figure comes from
+       ``make synth`` and has none of these buffers
    * - CI time not measured on an idle machine or on two cores
      - 862 s on 8 cores beside a detailed routing on two threads and a
        synthesis on one (``.ci/run``)

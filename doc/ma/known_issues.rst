@@ -28,18 +28,34 @@ are not complete, and weaknesses found by reading or by a test.
        file 1,390 (1,000) (``make synth BLOCK=ma``)
      - The block meets its target at 22,552 um2, within the margin and with
        the stateful ALUs under their row
+   * - Match unit misses setup at WC
+     - 3.1 ps short on ``o_row_rd_entry`` in the better of two runs
+       (``make pnr BLOCK=ma UNIT=gdp_ma_match``)
+     - The readback entry select fans out from one flop to every bit of the
+       output and misses the port's budget of 450 ps after the tree. A
+       setup repair margin of 20 ps left it 7.8 ps short. Registering the
+       readback entry, or giving the register file less of the cycle, is not
+       done
    * - Four of the seven units not laid out
-     - ``gdp_ma_out``, ``gdp_ma_match`` and ``gdp_ma_salu`` have passed
-       ``make pnr BLOCK=ma``, the action, ingress, key and register file
-       units have not run
+     - The action, ingress, key and register file units have not run
+       (``make pnr BLOCK=ma``)
      - The other units wait for the machine, whose layouts ran the
-       deparser's units first. ``gdp_ma_action`` is 41,018 cells alone, over the 40,000 that one
-       layout takes here, and has no reduced size
+       deparser's units first. ``gdp_ma_action`` is 41,018 cells alone, over
+       the 40,000 that one layout takes here, and has no reduced size
    * - Clock tree delays of the layout SDC are estimates
-     - 350 ps assumed for ``gdp_ma_out``, about 288 ps after its CTS
-       (``make pnr BLOCK=ma UNIT=gdp_ma_out``)
+     - 300 ps assumed for ``gdp_ma_salu``, 353 ps at WC after its CTS
+       (``make pnr BLOCK=ma UNIT=gdp_ma_salu``)
      - They were taken from the deparser's units, and only three units have
-       been through CTS
+       been through CTS. The stateful ALUs' latest flop comes later than the
+       figure their neighbours' budgets count from
+   * - Hold buffers from the WC hold check
+     - 11,094 hold buffers in ``gdp_ma_out``, whose layout has 24,714 cells
+       against 9,855 after synthesis (``make pnr BLOCK=ma UNIT=gdp_ma_out``)
+     - One SDC serves both corners, so the hold check at WC takes the
+       earliest launches of BC, which is pessimistic there. Figures for each
+       corner need an SDC for each, which the stock flow does not read. The
+       block's area figure comes from ``make synth`` and has none of these
+       buffers
    * - Gate-level top-level run leaves out ``hash`` and ran on the earlier
        netlist
      - Six known-answer tests, seed 1 (``make gls BLOCK=ma``)

@@ -56,7 +56,8 @@ Features:
 
 Release 1.0 of the deparser reads 0x4744_0100 in its ID register (block code
 0x4744, version 1.0). One release check of `make pnr` is not met for it: the
-crossbar has no routed layout.
+crossbar has no routed layout, and the packet pipeline has none against the
+current constraints.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -70,7 +71,7 @@ crossbar has no routed layout.
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage BLOCK=deparser` |
 | Proofs and covers | pass, each with its depth | 15 of 15, all unbounded but `merger_data` (bounded, depth 7) | `make formal BLOCK=deparser` |
 | Planted faults | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants BLOCK=deparser` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | six of seven units met against the current constraints, crossbar not routed | `make pnr UNIT=<unit>` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | framer, merger, decoder, tables and updater (`ip4sums0`) met at both corners (worst 16.9 ps setup at WC, 7.5 ps hold at BC); packet pipeline met only under the earlier constraints; crossbar not routed | `make pnr UNIT=<unit>` |
 | Gate-level checks | pass | reset, traffic and top-level parts pass on the current netlist | `make gls` |
 
 Timing before placement uses ideal clocks, no wires and no reset paths. Area
@@ -181,7 +182,7 @@ Features:
 | Cover points of the test plan | every bin hit | 35 of 35 points, every bin | `make coverage BLOCK=ma` |
 | Proofs and covers | pass, each with its depth | 7 of 7: `salu_slots` (k-induction depth 4), `salu_idle` (bounded, depth 14), `out_buffer` (k-induction depth 3), `ingress` (pdr, PHV data cut to a one-bit tag), and `salu_cover`, `out_cover` and `ingress_cover` (depths 14, 10 and 72) | `make formal BLOCK=ma` |
 | Planted faults | 30, at most 2 waived | 29 killed, 1 waived (M18) | `make mutants BLOCK=ma` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | `gdp_ma_out`, `gdp_ma_match` and `gdp_ma_salu` met (worst 10.9 ps setup at WC, 2.7 ps hold at BC, no DRC violation), the other four units not laid out | `make pnr BLOCK=ma UNIT=<unit>` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | `gdp_ma_out` and `gdp_ma_salu` met at both corners (worst 11.0 ps setup at WC, 7.7 ps hold at BC); `gdp_ma_match` misses by 3.1 ps of setup at WC after two runs; the other four units not laid out | `make pnr BLOCK=ma UNIT=<unit>` |
 | Gate-level checks | pass | RAM wrappers 8,272 checks, reset from X 4,234 and traffic from X 112, with no unknown control output, on the current netlist; six known-answer tests on the netlist before the shared container map | `make gls BLOCK=ma` |
 
 Area by unit, the layouts and the gate-level checks are under Layout and
