@@ -39,11 +39,9 @@ reading or by the gate-level checks. The first two are release checks.
        pessimistic there. Figures for each corner need an SDC for each, which
        the stock flow does not read. The block's area figure comes from
        ``make synth`` and has none of these buffers
-   * - CI time not measured on an idle machine or on two cores
-     - 862 s on 8 cores beside a detailed routing on two threads and a
-       synthesis on one (``.ci/run``)
-     - The run shared the machine, so the idle time can only be lower. No
-       run was made on two cores, where CI's limit is 120 minutes
+   * - CI time not measured on two cores
+     - 784 s on 8 cores with no other job (``.ci/run``)
+     - No run was made on two cores, where CI's limit is 120 minutes
    * - ``merger_data`` is bounded
      - Depth 7 (``make formal``)
      - A k-induction at depth 2 with the ``merger_count`` lemmas did not
