@@ -28,7 +28,7 @@ reading or by the gate-level checks. The first two are release checks.
      - Its detailed routing took 3.5 hours at up to 18.7 GB, so it cannot
        run beside another layout, and the other units ran first. About 2,000
        of its inputs come from the block's PHV port, which may change 130 ps
-       after the edge while its tree is about 480 ps deep at WC, so the WC
+       after the edge while the SDC gives its tree 480 ps at WC, so the WC
        hold check will add many hold buffers to a unit whose routing was
        already the slowest
    * - Hold buffers from the WC hold check

@@ -205,12 +205,13 @@ Layout
 flow, as the deparser's layouts do. Every unit runs from ``syn/pnr/config.mk``
 and ``syn/pnr/ma_constraint.sdc`` at 3.125 ns, judged for setup and hold at
 WC and BC, with the ``fakeregfile_128x64`` and ``fakeregfile_32x46`` tiles
-placed as macros with a halo of 2 um. The SDC gives every port of a unit its own minimum
-and maximum delay from what drives or loads it in the stage, and charges the
-80 ps setup and 20 ps hold uncertainty at the capturing flop. Its clock tree
-delays are estimates taken from the deparser's units of similar size. For the
-stateful ALUs the report of ``make pnr`` also gives the forwarded update loop
-and the array read into the update, and it fails if either is missing.
+placed as macros with a halo of 2 um. The SDC gives every port of a unit its
+own minimum and maximum delay from what drives or loads it in the stage, and
+charges the 80 ps setup and 20 ps hold uncertainty at the capturing flop. Its
+clock tree delays are estimates taken from the deparser's units of similar
+size. For the stateful ALUs the report of ``make pnr`` also gives the
+forwarded update loop and the array read into the update, and it fails if
+either is missing.
 
 ``make pnr-sta BLOCK=ma UNIT=<unit> PNR_STAGE=floorplan`` times a unit's
 floorplan against the same SDC with ideal clocks and no reset paths, and
