@@ -1,8 +1,9 @@
 Known issues
 ============
 
-Every test in ``make test`` and every proof in ``make formal`` passes, and no
-test or proof is listed here as a known failure. The items below are targets
+Every deparser test in ``make test`` and every deparser proof in ``make
+formal`` passes, and none is listed here as a known failure. The one expected
+failure of the joined tests is listed in the parser's known issues. The items below are targets
 not yet met or measured, checks that are not complete, and weaknesses found by
 reading or by the gate-level checks. The first two are release checks.
 
@@ -15,7 +16,7 @@ reading or by the gate-level checks. The first two are release checks.
      - Reason
    * - No routed layout of the crossbar
      - 54,014 violations after the first detailed routing pass at ``lanes4``
-       (``make pnr``)
+       (``make pnr UNIT=gdp_hdr_xbar UNIT_SIZE=lanes4``)
      - No run has gone past that pass, and no violation report has been
        binned, so the cause is not known. A run at ``lanes4`` takes about
        15 GB and over an hour for its first pass, and the machine's layout
@@ -64,7 +65,7 @@ reading or by the gate-level checks. The first two are release checks.
      - They come from framer entries without reset. ``o_m_tvalid`` is low
        then and the specification sets no value, so silicon is not affected
    * - The RTL does not compile in Icarus
-     - 17 elaboration errors in Icarus 13
+     - Errors in Icarus 13 (``iverilog -g2012 -DSYNTHESIS -f rtl/gdp.f``)
      - Icarus stops at the packed struct constant of ``gdp_out_framer``,
        given as a named assignment pattern, and at variable selects of packed
        struct arrays in constant contexts in ``gdp_apb_regs`` and

@@ -386,9 +386,9 @@ staged-slot and written-word checks of the register file. In a proof the pick
 is a free input, and in simulation every item is picked while none is
 followed.
 
-The smtbmc engines use bitwuzla. Yices is not used, because yices 2.7.0
-answered sat to an unsat bit-vector query from the merger harness (a 64-bit
-``k & (k + 1)`` over a byte-enable mask).
+The deparser's smtbmc engines use bitwuzla. Yices is not used for them,
+because yices 2.7.0 answered sat to an unsat bit-vector query from the merger
+harness (a 64-bit ``k & (k + 1)`` over a byte-enable mask).
 
 .. list-table::
    :header-rows: 1
@@ -591,8 +591,8 @@ In simulation the merger twin checks one header byte and one payload byte of
 each followed packet against the bytes recorded at their input handshakes,
 where the proof checks every lane against the marked bytes.
 
-The last run of ``make formal`` (``JOBS=2``, on 8 cores shared with other
-runs) gave the results below, about 2.6 minutes in all.
+The last run of ``make formal BLOCK=deparser JOBS=2`` (on 8 cores shared with
+other runs) gave the results below, about 2.6 minutes in all.
 
 .. list-table::
    :header-rows: 1

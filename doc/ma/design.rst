@@ -215,8 +215,10 @@ either is missing.
 
 ``make pnr-sta BLOCK=ma UNIT=<unit> PNR_STAGE=floorplan`` times a unit's
 floorplan against the same SDC with ideal clocks and no reset paths, and
-judges setup only. Each unit was synthesized alone through the layout
-configuration and timed this way:
+judges setup only. Each unit was taken through synthesis and floorplan by the
+flow's own ``floorplan`` target with the layout configuration, a step that
+``make pnr`` runs on its way and no project target runs alone, and timed this
+way:
 
 .. list-table::
    :header-rows: 1
@@ -255,11 +257,12 @@ configuration and timed this way:
      - 153.3
      - not run
 
-The routed units gave the results below, each from ``make pnr BLOCK=ma
-UNIT=<unit>`` on the current RTL, unit settings and SDC, with no DRC
-violation and no unrouted net. The output buffer was laid out under the SDC
-before its PHV input and valid output took their current launches, and ``make
-pnr-sta BLOCK=ma UNIT=gdp_ma_out`` timed it again against the current one.
+The routed units gave the results below, with no DRC violation and no
+unrouted net. The stateful ALUs and the match unit were laid out by ``make pnr
+BLOCK=ma UNIT=<unit>`` on the current RTL, unit settings and SDC. The output
+buffer was laid out under the SDC before its PHV input and valid output took
+their current launches, and ``make pnr-sta BLOCK=ma UNIT=gdp_ma_out`` timed it
+again against the current one.
 
 .. list-table::
    :header-rows: 1
@@ -300,7 +303,7 @@ pnr-sta BLOCK=ma UNIT=gdp_ma_out`` timed it again against the current one.
 
 The output buffer took 11,094 hold buffers, most of them on its 1,792-bit PHV
 input, which may change 150 ps after the edge while its flops see the clock
-at up to 288 ps at WC (see the hold model in Gerlach-DPRS design). The first
+at up to 288 ps at WC (see Constraints in Gerlach-DPRS design). The first
 run of the stateful ALUs ended 8.0 ps short of hold at BC on the write pins of
 one array tile, whose routed clock came out slower than at the repair, and
 ``syn/pnr/gdp_ma_salu.mk`` repairs their hold to 30 ps. In the match unit,

@@ -1,10 +1,10 @@
 Gerlach-DPRS parser design notes
 ================================
 
-These notes describe how the parser meets its specification: the units, the
-four-cycle rhythm that the stages share, and what each unit does in each
-phase. They are written for the designers of the block and for reviewers of
-the RTL. What is seen at the ports is fixed in the interface specification.
+The parser takes a frame into one of two window buffers, walks its headers
+through five parse stages that share one TCAM of 64 entries, and builds the
+PHV once, after the last stage. The stages work on a four-cycle rhythm in
+which two packets take turns.
 
 Units
 -----
@@ -360,8 +360,8 @@ of 45,000 um2, which the block misses at 58,856 um2.
 Extraction has had two area attempts. The first built the lanes as 256-byte
 rotators in four-way levels and measured 28,626 um2 for extraction and
 66,125 um2 for the block. The second, the 64-byte funnel and placement
-described under Extraction, measured 20,704 um2 and 58,215 um2, and the
-block came to 58,856 um2 with the TCAM's held actions. The five lanes
+described under Extraction, measured 20,704 um2 and 58,215 um2. The block now measures 58,856 um2, of
+which the TCAM's held actions take 624 um2. The five lanes
 still select 64 bytes out of a 256-byte window and place them anywhere in 224
 bytes, so the lane structure, not its coding, sets the rest of the miss.
 

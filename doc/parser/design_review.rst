@@ -129,8 +129,9 @@ own.
      - The TCAM writes a committed action one cycle after its value. When
        that write falls in a stall, the TCAM holds its resolved actions until
        the pipeline advances and the match registers load the new compare
-     - The commit and stall commit cases of ``parser/unit/stage``,
-       ``parser/top/commit_live``
+     - The commit and stall commit cases of ``parser/unit/stage``, and
+       ``a_resolve_held_in_stall`` in every test. No top-level test makes a
+       held packet resolve on the entry being changed, as Known issues lists
    * - PD-3
      - Turns every two cycles take packets in pairs one cycle apart in each
        stage, so extraction would see an X and a Y packet in adjacent cycles

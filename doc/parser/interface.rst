@@ -205,7 +205,9 @@ deparser's head. With one cycle of match-action logic between them, a
 buffer of 40 beats keeps the parser's input free of stalls at wire pacing
 (37 beats were seen in use). With the match-action stage between them,
 whose latency is 10 cycles, a buffer of 48 beats does (46 beats were seen in
-use, and 40 beats stalled the input). A 32-beat buffer, the smallest that the joined
+use by ``joined/top/full_rate_stage`` in ``make test``, and 40 beats stalled
+the input in a run of that test with ``+BUFFER=40``, which the test list does
+not hold). A 32-beat buffer, the smallest that the joined
 tests use, never deadlocks but stalls the input for 6 cycles per 9,216-byte
 frame.
 

@@ -261,6 +261,54 @@ between its turn and phase 3, whose initial state waits in ``hold_r``.
      - Engine
      - Kind
      - Reduced
+   * - ``prs_out_order``
+     - The output buffer hands out PHVs in the order it took them, each
+       unchanged with its checksum words, never one that was not taken, and
+       none twice. ``o_phv_valid`` and the PHV stay steady while the sink
+       stalls, ``o_advance`` follows the buffer's room, and a followed PHV
+       leaves within two ready cycles of reaching the head
+     - smtbmc
+     - unbounded, k-induction depth 3
+     - The output buffer alone. Checksum words arrive one cycle after their
+       PHV, and PHVs at least two cycles apart
+   * - ``prs_out_cover``
+     - A stall, a held PHV taken, and a followed PHV leaving behind another
+     - smtbmc
+     - cover, depth 10
+     - As ``prs_out_order``
+   * - ``prs_ingress_order``
+     - The ingress hands its beats to the capture in order, each unchanged,
+       none extra and none twice, holds a stalled beat steady, and keeps
+       ``o_s_tready`` and ``o_m_tvalid`` low in reset
+     - smtbmc
+     - unbounded, k-induction depth 3
+     - The ingress alone. The pipeline stalls only while extraction holds a
+       PHV for the output buffer
+   * - ``prs_ingress_progress``
+     - A followed beat leaves the ingress within 5 ready cycles
+     - abc pdr
+     - unbounded
+     - As ``prs_ingress_order``, with the order lemmas removed
+   * - ``prs_ingress_comb``
+     - No path from a data or handshake input to ``o_s_tready`` or the
+       ``o_m_*`` outputs, and only the reset gating reaches them from
+       ``i_rst_n``
+     - Yosys ``select``
+     - structural, depth 1
+     - The ingress netlist
+   * - ``prs_ingress_cover``
+     - A stalled output beat taken, a followed beat leaving behind two
+       others, and three beats in the ingress
+     - smtbmc
+     - cover, depth 12
+     - As ``prs_ingress_order``
+   * - ``prs_ports_comb``
+     - No path from an input of ``gdp_parser_top`` to an output but the
+       reset gating of ``o_s_tready``, ``o_m_tvalid``, ``o_phv_valid`` and
+       ``o_pready``
+     - Yosys ``select``
+     - structural, depth 1
+     - The whole parser netlist
    * - ``prs_drain``
      - STATUS.DRAIN is set in exactly the cycles in which a packet whose GEN
        differs from START.GEN holds its initial state in the ingress or its
@@ -327,8 +375,8 @@ Coverage
 run writes its own data file. ``dv/scripts/coverage.py`` merges them into
 ``$(BUILD)/cov/parser/merged.dat``, prints the figures of each file and of the
 block, and leaves annotated sources in ``$(BUILD)/cov/parser/annotated``.
-``make coverage BLOCK=all`` runs the deparser's coverage and then the
-parser's.
+``make coverage BLOCK=all`` runs the coverage of the deparser, the parser
+and the stage, in that order.
 
 .. code-block:: sh
 

@@ -69,10 +69,10 @@ current constraints.
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth BLOCK=deparser` |
 | RTL lines and branches hit | 90 % each | 860 of 860 lines, 250 of 250 branches, 3 constant functions and 1 layout-only branch excluded | `make coverage BLOCK=deparser` |
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage BLOCK=deparser` |
-| Proofs and covers | pass, each with its depth | 15 of 15, all unbounded but `merger_data` (bounded, depth 7) | `make formal BLOCK=deparser` |
+| Proofs and covers | pass, each with its depth | 15 of 15: 8 proofs unbounded, `merger_data` bounded at depth 7, and 6 covers (depths 8 to 14, and 69 for `apb_write`) | `make formal BLOCK=deparser` |
 | Planted faults | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants BLOCK=deparser` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | framer, merger, decoder, tables and updater (`ip4sums0`) met at both corners (worst 16.9 ps setup at WC, 7.5 ps hold at BC); packet pipeline met only under the earlier constraints; crossbar not routed | `make pnr UNIT=<unit>` |
-| Gate-level checks | pass | reset, traffic and top-level parts pass on the current netlist | `make gls` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | framer, merger, decoder, tables and updater (`ip4sums0`) met at both corners (worst 16.9 ps setup at WC, 7.5 ps hold at BC); packet pipeline met only under the earlier constraints; crossbar not routed | `make pnr UNIT=<unit> UNIT_SIZE=<size>` |
+| Gate-level checks | pass | reset and traffic parts, and the top-level part (smoke and known-answer tests, seed 1), pass on the current netlist | `make gls` |
 
 Timing before placement uses ideal clocks, no wires and no reset paths. Area
 by unit, layouts and gate-level checks are under Layout and Gate-level checks
@@ -116,7 +116,7 @@ Features:
 | Input stalls at 100GbE wire pacing, 64 to 9,216 bytes | none | none in 238 frames at the top, and none for every length from 64 to 300 bytes and 9,216 bytes at the ingress | `make test` (`parser/top/wire_pace`, `parser/unit/ingress`) |
 | Single-beat burst | one every two cycles | six in consecutive cycles while the buffers fill, then one every two cycles | `make test` (`parser/top/burst`) |
 | Parser tests | pass | 54 runs (45 top-level, 9 unit) | `make test BLOCK=parser` |
-| Joined tests, parser, stage and deparser | pass | 16 runs pass, and the 32-beat full-rate run fails as listed | `make test BLOCK=joined` |
+| Joined tests, parser, stage and deparser | pass | 16 runs pass (5 of them with the testbench's stage model), and the 32-beat full-rate run with that model fails as listed | `make test BLOCK=joined` |
 | Cell area | under 45,000 um2 | 58,856 um2, misses after two attempts | `make synth BLOCK=parser` |
 | Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,084 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,417 ps register to register | `make synth BLOCK=parser` |
 | Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,601 ps arrival, 1,417 ps slack | `make synth BLOCK=parser` |
@@ -125,7 +125,7 @@ Features:
 | RTL lines and branches hit | 90 % each | 740 of 740 lines, 259 of 259 branches, 4 constant functions and 1 constant branch excluded | `make coverage BLOCK=parser` |
 | Cover points of the test plan | every bin hit | 24 of 24 points, every bin | `make coverage BLOCK=parser` |
 | Proofs and covers | pass, each with its depth | 11 of 11: the output buffer and the ingress packet path in order, unchanged and unduplicated (k-induction depth 3), a beat leaving within 5 ready cycles (pdr), a COMMIT in exactly two access cycles and every other access in one (pdr), STATUS.DRAIN set exactly while a packet of the old generation is in the capture or the stages (pdr, with the window data and the TCAM results left free), no input-to-output path but the reset (structural), and four covers (depths 10, 12, 12 and 30) | `make formal BLOCK=parser` |
-| Planted faults | 30, at most 2 waived | 29 killed, 1 waived (M22, proved equivalent by eqy), 6 rows drawn again after area changes removed their lines | `make mutants BLOCK=parser` |
+| Planted faults | 30, at most 2 waived | 29 killed, 1 waived (M22, proved equivalent by eqy as the parser test plan gives), 6 rows drawn again after area changes removed their lines, M07 and M33 the same fault | `make mutants BLOCK=parser` |
 | Layout | every net routed, no DRC violation, no negative slack at WC and BC | not laid out | `make pnr`, no configuration yet |
 | Gate-level checks | pass | reset from X (595 checks) and traffic from X (52) pass on the current netlist, top-level part not run | `make gls BLOCK=parser` |
 
@@ -182,7 +182,7 @@ Features:
 | Cover points of the test plan | every bin hit | 35 of 35 points, every bin | `make coverage BLOCK=ma` |
 | Proofs and covers | pass, each with its depth | 7 of 7: `salu_slots` (k-induction depth 4), `salu_idle` (bounded, depth 14), `out_buffer` (k-induction depth 3), `ingress` (pdr, PHV data cut to a one-bit tag), and `salu_cover`, `out_cover` and `ingress_cover` (depths 14, 10 and 72) | `make formal BLOCK=ma` |
 | Planted faults | 30, at most 2 waived | 29 killed, 1 waived (M18) | `make mutants BLOCK=ma` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | `gdp_ma_out` and `gdp_ma_salu` met at both corners (worst 11.0 ps setup at WC, 7.7 ps hold at BC); `gdp_ma_match` misses by 3.1 ps of setup at WC after two runs; the other four units not laid out | `make pnr BLOCK=ma UNIT=<unit>` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | `gdp_ma_out` and `gdp_ma_salu` met at both corners (worst 11.0 ps setup at WC, 7.7 ps hold at BC), `gdp_ma_out` laid out under the earlier SDC and timed again against the current one, and the stateful ALUs' latest flop 53 ps later than the SDC assumes, as listed; `gdp_ma_match` misses by 3.1 ps of setup at WC after two runs; the other four units not laid out | `make pnr BLOCK=ma UNIT=<unit>`, `make pnr-sta BLOCK=ma UNIT=gdp_ma_out` |
 | Gate-level checks | pass | RAM wrappers 8,272 checks, reset from X 4,234 and traffic from X 112, with no unknown control output, on the current netlist; six known-answer tests on the netlist before the shared container map | `make gls BLOCK=ma` |
 
 Area by unit, the layouts and the gate-level checks are under Layout and
@@ -229,7 +229,8 @@ rows with `python3 dv/mutants/mutants.py run --block deparser --only M02`.
 | Verilator, with `verilator_coverage` | 5.052 | lint, test, coverage, mutants, gls |
 | slang | 11.0.0 | lint |
 | Yosys, with `read_slang` and yosys-abc | 0.69 | elab, formal |
-| SymbiYosys, with bitwuzla | 0.68, bitwuzla 0.8.2 | formal |
+| SymbiYosys, with bitwuzla and yices | 0.68, bitwuzla 0.8.2, yices 2.7.0 (one stage cover) | formal |
+| eqy | git 3bee46b | the parser's M22 proof, outside CI |
 | Python, with scapy | 3.11, scapy 2.8.0 | test |
 | tshark | 4.4 (Debian package) | test |
 | OpenROAD-flow-scripts, in `FLOW_HOME` | OpenROAD 26Q2 | synth, pnr, pnr-sta |
@@ -254,4 +255,4 @@ first, with the C++ objects cached by ccache in `build/ccache`.
 | Run of `.ci/run` | Conditions | Time | Result |
 |---|---|---|---|
 | Fresh clone, empty HOME, cold compiler cache | 8 cores, no other job, tools already installed | 784 s: lint and elab 10 s, tests with the proofs beside them 381 s, planted faults 386 s | passed: lint and elab of the three blocks, 157 test runs and the one listed expected failure (29 deparser, 54 parser, 58 stage, 17 joined), the coverage figures of the three blocks, 33 proofs, and 90 planted faults (88 killed, 2 waived) |
-| Fresh clone, empty HOME, cold compiler cache | 8 cores, beside a detailed routing on two threads and a synthesis on one | 862 s: lint and elab 12 s, tests with the proofs beside them 350 s, planted faults 495 s | passed: lint and elab of the three blocks, 155 test runs and the one listed expected failure (29 deparser, 52 parser, 58 stage, 17 joined), the coverage figures of the three blocks, 33 proofs, and 90 planted faults (88 killed, 2 waived) |
+| Fresh clone, empty HOME, cold compiler cache | 8 cores, beside a detailed routing on two threads and a synthesis on one | 862 s: lint and elab 12 s, tests with the proofs beside them 350 s, planted faults 495 s | passed: lint and elab of the three blocks, 155 test runs and the one listed expected failure (29 deparser, 52 parser, 58 stage, 17 joined), on the test list before the two `parser/top/cmd_stall` runs, the coverage figures of the three blocks, 33 proofs, and 90 planted faults (88 killed, 2 waived) |
