@@ -201,7 +201,9 @@ Top-level tests
      - ``o_phv_valid`` at W + 27 for a packet that finds the block idle, for
        lengths of 42 to 1,000 bytes with and without input gaps and for a
        NO_MATCH packet, and a second packet 1 to 5 cycles behind the first
-       at the cycle of its turn
+       at the cycle of its turn. A second packet whose W + 2 is 23, 24 or 25
+       cycles after the first's turn must turn at T + 24, T + 24 and
+       T + 25, because the turns stop after T + 24
      - 1
    * - ``regs``
      - Reset values, round trips with random strobes, RO, unmapped and WO

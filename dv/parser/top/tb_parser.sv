@@ -161,9 +161,10 @@ module tb_parser;
     bench.step(cycles);
   endtask
 
-  // Expected PHV offer cycle of a packet behind another, from the turn rules
+  // Expected turn of a packet behind another, from the turn rules
   function automatic int turn_after(int first_turn, int window);
     int turn = first_turn + 2;
+    if (window + 2 > first_turn + 24) return window + 2;
     while (turn < window + 2) turn += 2;
     return turn;
   endfunction
@@ -936,14 +937,8 @@ module tb_parser;
       int      expected;
       while (grid < window + 2) grid += 2;
 
-      // Turns stop once the packet before has left checksum, the edge itself is open
-      if (window + 2 > turn + 25) begin
-        expected = window + 2;
-      end else if (window + 2 < turn + 23) begin
-        expected = grid;
-      end else begin
-        expected = (item.offer_cycle == window + 2 + 25) ? window + 2 : grid;
-      end
+      // Turns stop once the packet before has left checksum at the end of its T + 24
+      expected = (window + 2 > turn + 24) ? window + 2 : grid;
       if (item.offer_cycle != expected + 25) begin
         late++;
         tally(0, $sformatf(
@@ -1546,6 +1541,36 @@ module tb_parser;
       end
     end
     tally(y_turn_seen, "latency: no second packet had its window two cycles after the first's");
+
+    // A second packet whose W + 2 is 23, 24 or 25 cycles after the first's turn, where turns stop
+    for (int delay = 23; delay <= 25; delay++) begin
+      prs_item first;
+      prs_item second;
+      int      turn;
+      wait_idle(10);
+      first = bench.source.send(make_packet(udp_frame(60), 0, "stop_first"));
+      wait_window(first);
+      second = new(make_packet(udp_frame(60), 0, "stop_second"));
+      second.not_before = first.window_cycle + delay;
+      void'(bench.source.push(second));
+      bench.drain();
+      turn = first.window_cycle + 2 + ((delay > 24) ? 25 : 24);
+      tally(second.window_cycle == first.window_cycle + delay, $sformatf(
+            "latency: stop case, second window in %0d, planned for %0d",
+            second.window_cycle,
+            first.window_cycle + delay
+            ));
+      tally(second.offer_cycle == turn + 25, $sformatf(
+            "latency: second window %0d cycles after the first's, turns %0d apart, o_phv_valid in %0d, expected %0d (turn %0d)",
+            delay,
+            turn - first.window_cycle - 2,
+            second.offer_cycle,
+            turn + 25,
+            turn
+            ));
+      $display("latency [cycle %0d] window %0d after the first's: PHVs in %0d and %0d", now_cycle,
+               delay, first.offer_cycle, second.offer_cycle);
+    end
   endtask
 
   // Register map
