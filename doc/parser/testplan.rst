@@ -208,7 +208,10 @@ Top-level tests
    * - ``regs``
      - Reset values, round trips with random strobes, RO, unmapped and WO
        accesses, counters, ERR_STATUS and its W1C, CNT_CLEAR with and without
-       ``i_pstrb[0]``, and READBACK of committed entries
+       ``i_pstrb[0]``, and READBACK of committed entries. STATUS.IDLE must
+       read clear while a beat waits on the held packet output after its PHV
+       has left, and while a frame is stopped after two of its window beats
+       or after six beats with its PHV taken
      - 1, 2
    * - ``readback_wait``
      - Two rounds of two COMMITs while the held PHV port stalls the

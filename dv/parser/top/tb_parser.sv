@@ -1591,6 +1591,51 @@ module tb_parser;
     endcase
   endfunction
 
+  // Read STATUS and expect IDLE clear while the packet path holds something
+  task automatic expect_busy(string what);
+    bit [31:0] status;
+    bench.apb.read(REG_STATUS, status);
+    tally(!status[0], $sformatf("regs: STATUS %08x shows IDLE with %s", status, what));
+  endtask
+
+  // STATUS.IDLE while a beat or a partly received packet is in the block
+  task automatic status_inside();
+    prs_item item;
+    $display("regs [cycle %0d] STATUS with a beat or a packet inside", now_cycle);
+    bench.set_rates(0, 100, 100);
+    wait_idle(10);
+
+    // Hold a single-beat packet in the packet output register
+    bench.packets.ready.hold = 1'b1;
+    item = bench.source.send(make_packet(udp_frame(60), 0, "held_beat"));
+    bench.step(60);
+    tally(bus.m_tvalid === 1'b1 && bench.packets.expected.size() == 1,
+          "regs: packet output not holding the beat");
+    expect_busy("a beat held on the packet output");
+    tally(bus.m_tvalid === 1'b1, "regs: o_m_tvalid fell while the beat was held");
+    bench.packets.ready.hold = 1'b0;
+    bench.drain();
+    bench.check_idle();
+
+    // Stop a long frame after its window, and a frame inside its window
+    for (int stop = 0; stop < 2; stop++) begin
+      int unsigned beats = stop ? 2 : 6;
+      item = bench.source.send(make_packet(udp_frame(stop ? 250 : 1500), 0, "partial"));
+      while (!(bench.source.current == item && bench.source.beat >= beats)) bench.step(1);
+      bench.source.paused = 1'b1;
+      bench.step(60);
+      tally(bench.packets.expected.size() == 0 && (stop || item.taken_cycle >= 0), $sformatf(
+            "regs: %0d beats still on the packet output, PHV taken in %0d",
+            bench.packets.expected.size(),
+            item.taken_cycle
+            ));
+      expect_busy($sformatf("%0d beats of a %0d-byte frame received", beats, item.pkt.data.size()));
+      bench.source.paused = 1'b0;
+      bench.drain();
+      bench.check_idle();
+    end
+  endtask
+
   task automatic test_regs();
     bit [11:0] rw[] = '{
         REG_CTRL,
@@ -1702,6 +1747,7 @@ module tb_parser;
     intend(udp_frame(60, 17, 16'h0806), 6'h01, 0, "arp_after_clear");
     bench.drain();
     bench.check_counters();
+    status_inside();
 
     // READBACK of a committed entry
     $display("regs [cycle %0d] commit and readback", now_cycle);
