@@ -132,7 +132,8 @@ Top-level tests
        kind and length: P of 254, 255 and 256, a header ending exactly at the
        packet's end and one byte past it, WINDOW and SHORT together, 9, 10
        and 11 lookups, NO_MATCH at the first and tenth lookup, ODD and
-       UPSTREAM alone, and each pair of causes that the graph can make
+       UPSTREAM alone, and each pair of causes that the graph can make,
+       UPSTREAM with WINDOW and with ODD among them
      - 1, 2
    * - ``lookahead``
      - Steps of length zero, at the start, in the middle, in a loop that ends
@@ -426,7 +427,7 @@ handshake. Every bin must be hit.
    * - ``cg_phv.cp_cause``
      - The causes of a PHV: none, each of the six alone, WINDOW with SHORT,
        ODD with each of NO_MATCH, DEPTH, WINDOW and SHORT, and UPSTREAM with
-       each of NO_MATCH, DEPTH and SHORT
+       each of NO_MATCH, DEPTH, WINDOW, SHORT and ODD
      - PHV handshake
    * - ``cg_phv.cp_offset``
      - P of 0, of 1 to 254 and of 255

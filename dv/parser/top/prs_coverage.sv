@@ -90,7 +90,9 @@ module prs_coverage;
       bins odd_short = {6'h18};
       bins upstream_no_match = {6'h21};
       bins upstream_depth = {6'h22};
+      bins upstream_window = {6'h24};
       bins upstream_short = {6'h28};
+      bins upstream_odd = {6'h30};
     }
     cp_offset: coverpoint offset {bins zero = {0}; bins middle = {[1 : 254]}; bins last = {255};}
   endgroup

@@ -438,6 +438,8 @@ module tb_parser;
       '{"errors", "no_match_upstream", "00 #64", 6'h21, 0, 1},
       '{"errors", "depth_upstream", "C0:4*11 #64", 6'h22, 40, 1},
       '{"errors", "short_upstream", "80:64 D0:36 #99", 6'h28, 64, 1},
+      '{"errors", "window_upstream", "80:248 D0:8 #256", 6'h24, 248, 1},
+      '{"errors", "odd_upstream", "F0:5 #64", 6'h30, 5, 1},
       '{"lookahead", "peek_then_header", "A0 00 00 00 5A #64", 6'h00, 8, 0},
       '{"lookahead", "peek_done", "A1 #64", 6'h00, 0, 0},
       '{"lookahead", "peek_mid", "C0:4 A0 11 22 33 5C #16 D0:8 #64", 6'h00, 24, 0},
