@@ -185,7 +185,8 @@ Top-level tests
        COMMIT of a generation-1 entry, START, DRAIN polled until clear, a
        second COMMIT that must end in two access cycles while the port is
        still held, and the old entry removed. No packet may show the old graph after one shows the
-       new
+       new. While the port holds a NO_MATCH PHV at its head, PHV_OUT, ERRORS
+       and ERR_STATUS must count only the PHVs taken
      - 1 to 3
    * - ``enable``
      - CTRL.ENABLE cleared during a long packet and against a stream of
@@ -238,7 +239,8 @@ Top-level tests
        whole, never older than the one the lookup before it read, so an
        entry seen with its new key and old action, or the reverse, fails.
        After each READBACK the staging registers must read the committed
-       entry
+       entry, and after the second command PHV_OUT, ERRORS and ERR_STATUS
+       must count only the PHVs taken
      - 1, 2
 
 Formal proofs

@@ -1048,6 +1048,15 @@ package prs_tb_pkg;
             "STATUS %08x after the last packet left, expected IDLE only", status));
     endtask
 
+    // Compare the PHV counters with the handshakes so far while the PHV port is held
+    task check_held_counters(string what);
+      tally(vif.phv_valid === 1'b1 && phv.ready.hold, $sformatf(
+            "%s: no PHV offered on the held port at the counter reads", what));
+      apb.read_check(REG_PHV_OUT, phv.phv_out, '1, {"PHV_OUT, ", what});
+      apb.read_check(REG_ERRORS, phv.errors, '1, {"ERRORS, ", what});
+      apb.read_check(REG_ERR_STATUS, {26'd0, phv.err_status}, '1, {"ERR_STATUS, ", what});
+    endtask
+
     task check_counters();
       apb.read_check(REG_PKT_IN, source.first_beats, '1, "PKT_IN");
       apb.read_check(REG_PHV_OUT, phv.phv_out, '1, "PHV_OUT");

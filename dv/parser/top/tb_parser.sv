@@ -1203,13 +1203,15 @@ module tb_parser;
     random_smoke(10);
     bench.drain();
 
-    // Fill the block while the PHV port is stalled
+    // Fill the block while the PHV port is stalled, a NO_MATCH PHV at the head
     first_item = bench.phv.done.size();
     bench.phv.ready.hold = 1'b1;
+    void'(bench.source.send(make_packet(udp_frame(60, 17, 16'h0806), 0, "arp")));
     random_smoke(24);
     bench.step(400);
     $display("gen_change [cycle %0d] PHV port stalled, %0d PHVs held, %0d packets queued",
              now_cycle, bench.phv.pending.size(), bench.source.queue.size());
+    bench.check_held_counters("gen_change, NO_MATCH PHV offered and held");
 
     // New UDP entry for generation 1, then START
     bench.apb.write(REG_STAGE_VALUE0, 32'h0);
@@ -2301,6 +2303,8 @@ module tb_parser;
       cmd_done(pair.next_entry, staged);
       committed.push_back(pair.next_entry);
     end
+
+    if (bench.phv.ready.hold) bench.check_held_counters($sformatf("cmd_stall, pair %0d", number));
 
     // Hold the port well past the bound, then let the PHVs out
     while (bench.phv.ready.hold && now_cycle < commands + CMD_HOLD) bench.step(1);
