@@ -191,7 +191,11 @@ Top-level tests
    * - ``enable``
      - CTRL.ENABLE cleared during a long packet and against a stream of
        single-beat packets. No first beat is taken from two cycles after the
-       clear, and every started packet finishes
+       clear, and every started packet finishes. Then a first beat offered
+       in the access cycle of the clear or in the cycle after it must be
+       taken at once, one offered two cycles after it must wait, and a
+       waiting first beat must be taken exactly two cycles after the access
+       cycle of the write that sets ENABLE again
      - 1, 2
    * - ``reset_mid``
      - Reset three times in traffic, once with the PHV port held. A beat and

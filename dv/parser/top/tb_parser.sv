@@ -1397,6 +1397,50 @@ module tb_parser;
         end
       end
     end
+
+    // First beats offered in the access cycle of a clear and one and two cycles after it
+    for (int offset = 0; offset < 3; offset++) begin
+      prs_item item;
+      prs_item waiting;
+      int      setup;
+      wait_idle(10);
+      setup = now_cycle + 4;
+      item = new(make_packet(udp_frame(60), 0, "clear_edge"));
+      item.not_before = setup + 1 + offset;
+      void'(bench.source.push(item));
+      bench.wait_cycle(setup);
+      bench.apb.write(REG_CTRL, 32'h0);
+      cleared = bench.apb.last_done;
+      bench.step(20);
+      tally(cleared == setup + 1, $sformatf(
+            "enable: CTRL write set up in %0d, access cycle %0d", setup, cleared));
+      tally(item.first_cycle == ((offset < 2) ? cleared + offset : -1), $sformatf(
+            "enable: first beat offered in cycle %0d, ENABLE cleared in access cycle %0d, taken in %0d, expected %s",
+            cleared + offset,
+            cleared,
+            item.first_cycle,
+            (offset < 2) ? "at once" : "not taken"
+            ));
+
+      // Set it again with a first beat waiting
+      waiting = item;
+      if (offset < 2) begin
+        waiting = bench.source.send(make_packet(udp_frame(60), 0, "set_edge"));
+        bench.step(10);
+      end
+      bench.apb.write(REG_CTRL, 32'h1);
+      set_again = bench.apb.last_done;
+      bench.drain();
+      tally(waiting.first_cycle == set_again + 2, $sformatf(
+            "enable: waiting first beat taken in cycle %0d, ENABLE set in access cycle %0d, expected %0d",
+            waiting.first_cycle,
+            set_again,
+            set_again + 2
+            ));
+      $display(
+          "enable [cycle %0d] clear in %0d, beat offered %0d after it taken in %0d, set in %0d, waiting beat taken in %0d",
+          now_cycle, cleared, offset, item.first_cycle, set_again, waiting.first_cycle);
+    end
     bench.check_idle();
     bench.check_counters();
   endtask
