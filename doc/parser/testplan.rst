@@ -201,7 +201,11 @@ Top-level tests
      - Reset three times in traffic, once with the PHV port held. A beat and
        an APB setup come in the first cycle after reset, registers read their
        reset values, entries keep their contents with the valid bit clear,
-       and the first packet waits for ENABLE
+       and the first packet waits for ENABLE. Then reset comes in the second
+       access cycle of a COMMIT. ``o_pready`` must stay low, an ID read must
+       complete in the first cycle after reset, the entry must read back
+       with the value and mask of the first access cycle, its old action and
+       the valid bit clear, and the next COMMIT must take two access cycles
      - 1 to 3
    * - ``latency``
      - ``o_phv_valid`` at W + 27 for a packet that finds the block idle, for

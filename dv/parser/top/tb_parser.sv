@@ -1500,12 +1500,83 @@ module tb_parser;
             ));
       bench.check_counters();
     end
+    reset_in_commit();
     smoke_graph();
     bench.load();
     random_smoke(40);
     bench.drain();
     bench.check_idle();
     bench.check_counters();
+  endtask
+
+  // Reset in the second access cycle of a COMMIT
+  task automatic reset_in_commit();
+    int                 entry = urange(40, 63);
+    int                 setup;
+    int unsigned        low_cycles = 0;
+    int unsigned        ready_cycles = 0;
+    bit                 first_pready;
+    bit                 second_pready;
+    bit          [31:0] stage                  [4];
+    wait_idle(10);
+    $display("reset_mid [cycle %0d] reset in the second access cycle of a COMMIT to entry %0d",
+             now_cycle, entry);
+
+    // Stage an entry, then drive the COMMIT by hand
+    for (int r = 0; r < 4; r++) begin
+      stage[r] = $urandom;
+      bench.apb.write(REG_STAGE_VALUE0 + 12'(4 * r), stage[r]);
+    end
+    bench.apb.write(REG_STAGE_VALID, 32'h1);
+    for (int r = 0; r < 4; r++) bench.apb.write(REG_STAGE_ACTION0 + 12'(4 * r), $urandom);
+    setup = now_cycle;
+    bus.psel = 1'b1;
+    bus.penable = 1'b0;
+    bus.pwrite = 1'b1;
+    bus.paddr = REG_COMMIT;
+    bus.pwdata = 32'(entry);
+    bus.pstrb = 4'hF;
+    bench.step(1);
+    bus.penable = 1'b1;
+    @(negedge clk);
+    first_pready = bus.pready;
+    bench.step(1);
+
+    // Value, mask and valid are written by the first access cycle, the action is not
+    model.core.entries[entry].value = {stage[1][8:0], stage[0]};
+    model.core.entries[entry].mask  = {stage[3][8:0], stage[2]};
+    fork
+      bench.reset(3);
+      begin
+        @(negedge clk);
+        second_pready = bus.pready;
+        @(posedge clk);
+        #1;
+        bench.apb.idle();
+      end
+      repeat (3) begin
+        @(negedge clk);
+        if (bus.rst_n !== 1'b1) low_cycles++;
+        if (bus.pready !== 1'b0) ready_cycles++;
+      end
+    join
+    tally(!first_pready && !second_pready && low_cycles == 3 && ready_cycles == 0, $sformatf(
+          "reset_mid: COMMIT set up in %0d, o_pready %b in the first access cycle and %b in the second (reset), high in %0d of %0d reset cycles",
+          setup,
+          first_pready,
+          second_pready,
+          ready_cycles,
+          low_cycles
+          ));
+
+    // The next accesses complete as specified and the entry holds the first cycle's writes
+    bench.apb.read_check(REG_ID, ID_VALUE, '1, "first access after reset in a COMMIT");
+    bench.apb.write(REG_READBACK, entry);
+    for (bit [11:0] a = REG_STAGE_VALUE0; a <= REG_STAGE_VALID; a += 4) bench.apb.read_model(a);
+    for (bit [11:0] a = REG_STAGE_ACTION0; a <= REG_STAGE_ACTION3; a += 4) bench.apb.read_model(a);
+    bench.apb.write(REG_COMMIT, entry);
+    tally(bench.apb.last_cycles == 2, $sformatf(
+          "reset_mid: COMMIT after the reset took %0d access cycles", bench.apb.last_cycles));
   endtask
 
   // PHV latency of an idle block and of a packet behind another
