@@ -213,7 +213,10 @@ Top-level tests
        NO_MATCH packet, and a second packet 1 to 5 cycles behind the first
        at the cycle of its turn. A second packet whose W + 2 is 23, 24 or 25
        cycles after the first's turn must turn at T + 24, T + 24 and
-       T + 25, because the turns stop after T + 24
+       T + 25, because the turns stop after T + 24. Last, six packets of one
+       and four beats meet a held or randomly ready packet output, and each
+       ``o_phv_valid`` must rise 25 cycles after V, the first cycle in which
+       the packet's last window beat is offered on the packet output
      - 1
    * - ``regs``
      - Reset values, round trips with random strobes, RO, unmapped and WO

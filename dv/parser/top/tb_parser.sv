@@ -1583,6 +1583,7 @@ module tb_parser;
   task automatic test_latency();
     int lengths[] = '{42, 60, 64, 65, 128, 192, 256, 257, 1000};
     bit y_turn_seen = 0;
+    bit late_seen;
     smoke_graph();
     bench.load();
     bench.set_rates(0, 100, 100);
@@ -1690,6 +1691,41 @@ module tb_parser;
       $display("latency [cycle %0d] window %0d after the first's: PHVs in %0d and %0d", now_cycle,
                delay, first.offer_cycle, second.offer_cycle);
     end
+
+    // Packet output held, the turn at V instead of W + 2
+    late_seen = 0;
+    for (int trial = 0; trial < 6; trial++) begin
+      prs_item item;
+      int      offered = -1;
+      wait_idle(10);
+      if (trial < 2) bench.packets.ready.hold = 1'b1;
+      else bench.packets.ready.set_random(30);
+      item = bench.source.send(
+          make_packet(udp_frame((trial == 0) ? 60 : 256), 0, $sformatf("held_out%0d", trial)));
+      for (int wait_count = 0; wait_count < 300 && offered < 0; wait_count++) begin
+        bench.step(1);
+        if (bus.m_tvalid === 1'b1 && bench.packets.expected.size() != 0 &&
+            bench.packets.expected[0].index == item.index &&
+            bench.packets.expected[0].beat == item.window_beats - 1)
+          offered = now_cycle;
+        if (trial < 2 && now_cycle == item.first_cycle + 8) bench.packets.ready.hold = 1'b0;
+      end
+      bench.packets.ready.hold = 1'b0;
+      bench.packets.ready.set_always();
+      bench.drain();
+      tally(offered >= 0 && item.offer_cycle == offered + 25, $sformatf(
+            "latency: %s, window in %0d, last window beat offered in %0d, o_phv_valid in %0d, expected %0d",
+            item.label(),
+            item.window_cycle,
+            offered,
+            item.offer_cycle,
+            offered + 25
+            ));
+      if (offered > item.window_cycle + 2) late_seen = 1;
+      $display("latency [cycle %0d] output held: window %0d, V %0d, PHV %0d", now_cycle,
+               item.window_cycle, offered, item.offer_cycle);
+    end
+    tally(late_seen, "latency: no held packet had V later than W + 2");
   endtask
 
   // Register map
