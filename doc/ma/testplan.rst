@@ -45,9 +45,8 @@ These checks run in every top-level test:
 * Both PHV ports keep valid and data stable until the transfer is taken, and
   the handshake outputs are known out of reset and low in reset.
 * Every APB access gets the PSLVERR that the model gives for the register
-  state of its setup and access cycles, a read returns the value the model
-  knows, and each command takes the number of access cycles of the
-  specification.
+  state of its setup cycle, a read returns the value the model knows, and
+  each command takes the number of access cycles of the specification.
 * A row COMMIT never writes in a cycle in which the bench timing has a
   lookup.
 
@@ -239,6 +238,12 @@ Banks, registers and reset
      - A PHV accepted in the setup cycle of a CLEAR and one cycle earlier,
        both refusing the CLEAR, then a CLEAR taken
      - 1, 2
+   * - ``setup_edge``
+     - Writes whose setup cycle decides against their access cycle. Each
+       register access register written in the last cycle with RA_BUSY set
+       is refused and keeps its value, and a CLEAR whose setup cycle sees
+       the last PHV in the output buffer is refused
+     - 1
    * - ``reset_first``
      - APB accesses and a PHV in the first cycle after reset, and a CLEAR
        refused while an access is busy

@@ -787,16 +787,14 @@ package ma_tb_pkg;
       bit [31:0] data = vif.pwdata;
       bit [3:0] strb = vif.pstrb;
       bit dut_err = vif.pslverr;
-      bit [4:0] high = setup | access;
-      bit [4:0] low = setup & access;
       bit drain, idle, busy, clearing, want_err;
       bit enable_before = model.enable;
 
-      // Take the DUT's side only where the setup and access cycles disagree
-      drain = dut_err ? high[ST_DRAIN] : low[ST_DRAIN];
-      idle = dut_err ? low[ST_IDLE] : high[ST_IDLE];
-      busy = dut_err ? high[ST_RA_BUSY] : low[ST_RA_BUSY];
-      clearing = dut_err ? high[ST_CLEARING] : low[ST_CLEARING];
+      // Decide from the setup cycle, where the stage decodes the access
+      drain = setup[ST_DRAIN];
+      idle = setup[ST_IDLE];
+      busy = setup[ST_RA_BUSY];
+      clearing = setup[ST_CLEARING];
 
       if (a == MA_RA_CMD && strb == 4'hF && !busy) begin
         want_err = 1'b0;

@@ -1745,6 +1745,69 @@ module tb_ma;
     bench.check_counters();
   endtask
 
+  // Writes whose setup and access cycles see different STATUS: the setup cycle decides
+  task automatic test_setup_edge();
+    bank_regs_t b = bank_plain(key_sel_word(NONE, NONE, NONE, NONE));
+    act_regs_t act = act_nop();
+    bit [11:0] ra_regs[4] = '{MA_RA_ADDR, MA_RA_WDATA_LO, MA_RA_WDATA_HI, MA_RA_CMD};
+    bit [31:0] value;
+    bit [63:0] word = {rand32(), rand32()};
+    bit error;
+    ma_item item;
+    act.op[0] = op_word(OP_SET, 4'hF, OUT0, NONE, SRC_B_CONST);
+    act.op_const[0] = 32'hC0DE_0003;
+    b.default_action = 1;
+    bring_up_one(b, act);
+    bench.set_rates(0, 100);
+    bench.ra_write(1, 9'h0A5, word);
+
+    // Register access registers written in the last cycle with RA_BUSY set
+    foreach (ra_regs[r]) begin
+      bit [31:0] earlier;
+      int setup;
+      bench.ra_start(1'b0, 1'b1, 9'h0A5);
+      bench.read(ra_regs[r] == MA_RA_CMD ? MA_RA_ADDR : ra_regs[r], earlier);
+      while (!bench.ra_in_eight) bench.step(1);
+      bench.write_err(ra_regs[r], ra_regs[r] == MA_RA_CMD ? 32'h0 : 32'h0001_005A, error);
+      setup = bench.apb.last_setup;
+      tally(bench.ra_done_cycle == setup, $sformatf(
+            "%03x write: setup cycle %0d, access done in cycle %0d", ra_regs[r], setup,
+            bench.ra_done_cycle));
+      tally(error == 1, $sformatf("%03x write taken with RA_BUSY set in its setup cycle",
+                                  ra_regs[r]));
+      bench.status(value);
+      tally(value[ST_RA_BUSY] == 0, $sformatf("STATUS %08x after a refused %03x write", value,
+                                              ra_regs[r]));
+      bench.read(ra_regs[r] == MA_RA_CMD ? MA_RA_ADDR : ra_regs[r], value);
+      tally(value == earlier, $sformatf("%03x reads %08x after a refused write, was %08x",
+                                       ra_regs[r], value, earlier));
+      $display("edge  [cycle %0d] %03x written in the last RA_BUSY cycle, pslverr %b", now_cycle,
+               ra_regs[r], error);
+    end
+    bench.read(MA_RA_RDATA_LO, value);
+    tally(value == word[31:0], $sformatf("RA_RDATA_LO %08x, expected %08x", value, word[31:0]));
+
+    // CLEAR whose setup cycle sees the last PHV leave the output buffer
+    bench.ready.blocked = 1'b1;
+    item = bench.source.send(plain_phv(), "last out");
+    while (bench.obuf == 0 || bench.accepted.size() == 0) bench.step(1);
+    bench.set_enable(1'b0);
+    bench.step(2);
+    #1;
+    bench.ready.blocked = 1'b0;
+    bus.out_ready = 1'b1;
+    bench.write_err(MA_CTRL, 32'h4, error);
+    tally(item.out_cycle == int'(bench.apb.last_setup), $sformatf(
+          "CLEAR setup cycle %0d, last PHV left in cycle %0d", bench.apb.last_setup,
+          item.out_cycle));
+    tally(error == 1, "CLEAR taken with a PHV in the output buffer in its setup cycle");
+    bench.status(value);
+    tally(value[ST_CLEARING] == 0 && value[ST_IDLE] == 1, $sformatf(
+          "STATUS %08x after the refused CLEAR", value));
+    expect_word(1, 9'h0A5, word, "word after a refused CLEAR");
+    bench.check_counters();
+  endtask
+
   // One PHV raising ERR_STATUS bit kind, and one access to ERR_STATUS: a read with its setup
   // cycle, or a write of one with its access cycle, offset cycles after the handshake. The
   // bit comes back as that read saw it, or as read once the stage is idle again.
@@ -2020,6 +2083,7 @@ module tb_ma;
       "clear": test_clear();
       "errors": test_errors();
       "clear_setup": test_clear_setup();
+      "setup_edge": test_setup_edge();
       "err_w1c": test_err_w1c();
       "reset_mid": test_reset_mid();
       "regs": test_regs();
