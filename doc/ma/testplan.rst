@@ -40,6 +40,9 @@ Checks in every cycle
 
 These checks run in every top-level test:
 
+* At time 0, every register offset, field code and hash generator that the
+  bench takes from ``gdp_ma_pkg`` equals the value of the interface
+  specification.
 * ``o_phv_valid`` and ``o_phv_ready`` match the output buffer and input skid
   of the bench timing in every cycle.
 * Both PHV ports keep valid and data stable until the transfer is taken, and

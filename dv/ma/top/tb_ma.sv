@@ -176,6 +176,104 @@ module tb_ma;
     $display("hash  %0d vectors of ma_hash_vectors.txt agree with the bench CRC", count - bad);
   endtask
 
+  // Pin the package's codes and offsets to the values of the spec, so that a fault in the
+  // package cannot pass by feeding the model and the design alike
+  function automatic int unsigned pin(string name, int unsigned seen, int unsigned want);
+    if (seen == want) return 0;
+    tally(1'b0, $sformatf("gdp_ma_pkg::%s is %0h, the spec gives %0h", name, seen, want));
+    return 1;
+  endfunction
+
+  function automatic void check_codes();
+    int unsigned bad = 0;
+
+    // Register offsets
+    bad += pin("MA_ID", MA_ID, 'h000);
+    bad += pin("MA_CTRL", MA_CTRL, 'h004);
+    bad += pin("MA_STATUS", MA_STATUS, 'h008);
+    bad += pin("MA_ERR_STATUS", MA_ERR_STATUS, 'h00C);
+    bad += pin("MA_CNT_IN", MA_CNT_IN, 'h010);
+    bad += pin("MA_CNT_HIT", MA_CNT_HIT, 'h014);
+    bad += pin("MA_CNT_MISS", MA_CNT_MISS, 'h018);
+    bad += pin("MA_CNT_BYPASS", MA_CNT_BYPASS, 'h01C);
+    bad += pin("MA_KEY_SEL", MA_KEY_SEL, 'h040);
+    bad += pin("MA_GW_MASK", MA_GW_MASK, 'h044);
+    bad += pin("MA_GW_VALUE", MA_GW_VALUE, 'h048);
+    bad += pin("MA_DEFAULT_ACTION", MA_DEFAULT_ACTION, 'h04C);
+    bad += pin("MA_DEFAULT_DATA", MA_DEFAULT_DATA, 'h050);
+    bad += pin("MA_MATCH_MASK0", MA_MATCH_MASK0, 'h060);
+    bad += pin("MA_REG_MASK0", MA_REG_MASK0, 'h070);
+    bad += pin("MA_ACT_OP0", MA_ACT_OP0, 'h100);
+    bad += pin("MA_ACT_CONST0", MA_ACT_CONST0, 'h104);
+    bad += pin("ACT_OP_STRIDE", ACT_OP_STRIDE, 8);
+    bad += pin("MA_ACT_META", MA_ACT_META, 'h120);
+    bad += pin("MA_ACT_SET", MA_ACT_SET, 'h124);
+    bad += pin("MA_ACT_CLEAR", MA_ACT_CLEAR, 'h128);
+    bad += pin("MA_ACT_SALU0_CTRL", MA_ACT_SALU0_CTRL, 'h140);
+    bad += pin("MA_ACT_SALU0_UPDATE", MA_ACT_SALU0_UPDATE, 'h144);
+    bad += pin("MA_ACT_SALU0_CONST", MA_ACT_SALU0_CONST, 'h148);
+    bad += pin("ACT_SALU_STRIDE", ACT_SALU_STRIDE, 16);
+    bad += pin("MA_ACT_CMD", MA_ACT_CMD, 'h160);
+    bad += pin("MA_ROW_KEY0", MA_ROW_KEY0, 'h200);
+    bad += pin("MA_ROW_ACTION", MA_ROW_ACTION, 'h210);
+    bad += pin("MA_ROW_DATA", MA_ROW_DATA, 'h214);
+    bad += pin("MA_ROW_CMD", MA_ROW_CMD, 'h218);
+    bad += pin("MA_RA_ADDR", MA_RA_ADDR, 'h300);
+    bad += pin("MA_RA_WDATA_LO", MA_RA_WDATA_LO, 'h304);
+    bad += pin("MA_RA_WDATA_HI", MA_RA_WDATA_HI, 'h308);
+    bad += pin("MA_RA_RDATA_LO", MA_RA_RDATA_LO, 'h30C);
+    bad += pin("MA_RA_RDATA_HI", MA_RA_RDATA_HI, 'h310);
+    bad += pin("MA_RA_CMD", MA_RA_CMD, 'h314);
+    bad += pin("MA_ID_VALUE", MA_ID_VALUE, 'h474D_0001);
+
+    // Hash generators without the top term
+    bad += pin("ROW_POLY_A", ROW_POLY_A, 'h07);
+    bad += pin("ROW_POLY_B", ROW_POLY_B, 'h1D);
+    bad += pin("REG_POLY_0", REG_POLY_0, 'h011);
+    bad += pin("REG_POLY_1", REG_POLY_1, 'h111);
+
+    // Stateful instruction fields
+    bad += pin("INDEX_HASH", INDEX_HASH, 0);
+    bad += pin("INDEX_DATA", INDEX_DATA, 1);
+    bad += pin("OPND_CONT", OPND_CONT, 0);
+    bad += pin("OPND_DATA", OPND_DATA, 1);
+    bad += pin("OPND_CONST", OPND_CONST, 2);
+    bad += pin("COND_ALWAYS", COND_ALWAYS, 0);
+    bad += pin("COND_EQ", COND_EQ, 1);
+    bad += pin("COND_NE", COND_NE, 2);
+    bad += pin("COND_LT", COND_LT, 3);
+    bad += pin("COND_GE", COND_GE, 4);
+    bad += pin("UPD_KEEP", UPD_KEEP, 0);
+    bad += pin("UPD_SET", UPD_SET, 1);
+    bad += pin("UPD_ADD", UPD_ADD, 2);
+    bad += pin("UPD_SUB", UPD_SUB, 3);
+    bad += pin("UPD_INC", UPD_INC, 4);
+    bad += pin("UPD_MAX", UPD_MAX, 5);
+    bad += pin("UPD_MIN", UPD_MIN, 6);
+    bad += pin("UPD_OR", UPD_OR, 7);
+    bad += pin("UPD_CLEAR", UPD_CLEAR, 8);
+    bad += pin("UPD_CARRY", UPD_CARRY, 9);
+    bad += pin("OUT_OLD_LO", OUT_OLD_LO, 0);
+    bad += pin("OUT_OLD_HI", OUT_OLD_HI, 1);
+    bad += pin("OUT_NEW_LO", OUT_NEW_LO, 2);
+    bad += pin("OUT_NEW_HI", OUT_NEW_HI, 3);
+    bad += pin("OUT_COND", OUT_COND, 4);
+
+    // ALU operations and source B
+    bad += pin("OP_SET", OP_SET, 0);
+    bad += pin("OP_ADD", OP_ADD, 1);
+    bad += pin("OP_SUB", OP_SUB, 2);
+    bad += pin("OP_AND", OP_AND, 3);
+    bad += pin("OP_OR", OP_OR, 4);
+    bad += pin("OP_XOR", OP_XOR, 5);
+    bad += pin("SRC_B_CONST", SRC_B_CONST, 0);
+    bad += pin("SRC_B_DATA", SRC_B_DATA, 1);
+    bad += pin("SRC_B_SALU0", SRC_B_SALU0, 2);
+    bad += pin("SRC_B_SALU1", SRC_B_SALU1, 3);
+    tally(bad == 0, $sformatf("%0d of 76 package codes and offsets differ from the spec",
+                              bad));
+  endfunction
+
   // Known answers
 
   // 256 keys differing in one byte, at each of the 16 positions, half in each way (MR-1)
@@ -2056,6 +2154,7 @@ module tb_ma;
     if ($test$plusargs("VERBOSE")) verbose = 1'b1;
     if ($test$plusargs("RA_BUSY_SLACK")) bench.ra_busy_slack = 1'b1;
     $display("test %s, seed %0d", name, seed);
+    check_codes();
     bench.start();
     case (name)
       "hash": test_hash();
