@@ -10,8 +10,11 @@ specification itself: it admits each PHV and register access into a slot,
 moves the slots and the output buffer cycle by cycle, and calls the model for
 a PHV in the last cycle its slot spends in cycle 3. Every output PHV is
 compared with that prediction, or with the test's own answer where the test
-computes one. At the end of most tests the counters and ERR_STATUS are read
-over APB once the stage is idle and compared with the model.
+computes one. The bench also records each counter and ERR_STATUS event in the
+cycle in which the PHV's slot leaves cycle 0, 4 or 6, so a read of them is
+compared in traffic as well. At the end of most tests the counters and
+ERR_STATUS are read over APB once the stage is idle and compared with the
+model.
 
 Building and running
 --------------------
@@ -230,7 +233,9 @@ Banks, registers and reset
    * - ``err_w1c``
      - Reads and writes of one to ERR_STATUS in every cycle around each
        event. A read shows the bit from the cycle after the event, and an
-       event beats a write of one in the same cycle
+       event beats a write of one in the same cycle. Then a double hit held
+       in cycle 4 by a full output buffer, with DUP_HIT cleared during the
+       stall. DUP_HIT and CNT_HIT must rise only after the release
      - 1
    * - ``clear``
      - CLEAR refused with ENABLE set, with ENABLE in the same write, with a

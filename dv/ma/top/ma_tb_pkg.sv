@@ -340,6 +340,12 @@ package ma_tb_pkg;
     bit [8:0]  index[2];
     int        forward_kind = -1;
     bit [3:0]  forward_stalls;
+
+    // Events the PHV records as it leaves cycles 0, 4 and 6
+    bit        bypass;
+    bit        hit;
+    bit        dup_hit;
+    bit        no_action;
   endclass
 
   // Ready pattern of the PHV sink
@@ -553,6 +559,10 @@ package ma_tb_pkg;
     int           ra_admit_cycle = -1;
     int unsigned  stall_cycles;
 
+    // Counters and ERR_STATUS as a read shows them, recorded at the advance the spec gives
+    bit [31:0]    shown_count[4];
+    bit [2:0]     shown_err;
+
     // Match rows and action words keep their contents through reset, so a READBACK of one never
     // written since power-up loads staging registers the model cannot know
     bit           row_written[2][256];
@@ -631,6 +641,8 @@ package ma_tb_pkg;
       phv_in = 0;
       phv_out = 0;
       stage_unknown.delete();
+      foreach (shown_count[i]) shown_count[i] = 0;
+      shown_err = 0;
       foreach (accepted[i]) accepted[i].out_cycle = -2;
       accepted = {};
     endfunction
@@ -649,6 +661,11 @@ package ma_tb_pkg;
       end else begin
         slot.item.predicted = model.process(slot.item.phv, slot.item.bank);
         slot.item.predicted_set = 1'b1;
+        tally(model.last_bypass == slot.bypass, $sformatf(
+              "bench gateway of %s at cycle 0 differs from the model", slot.item.label()));
+        slot.hit = model.last_hit;
+        slot.dup_hit = model.last_hit_a && model.last_hit_b;
+        slot.no_action = !model.last_bypass && !model.last_action_valid;
         slot.item.lookup_cycle = now_cycle;
         if (verbose) $display("look  [cycle %0d] %s hs %0d admit %0d bank %0d: %s", now_cycle, slot.item.label(), slot.item.hs_cycle, slot.item.admit_cycle,
                               slot.item.bank, model.last_text());
@@ -750,7 +767,10 @@ package ma_tb_pkg;
       if (a == MA_STATUS && ra_busy_slack && ra_done_cycle == int'(now_cycle) - 1)
         read_mask = ~32'h18;
       if ((a == MA_RA_RDATA_LO || a == MA_RA_RDATA_HI) && status[ST_RA_BUSY]) read_check = 1'b0;
-      if ((a >= MA_ERR_STATUS && a <= MA_CNT_BYPASS) && !status[ST_IDLE]) read_check = 1'b0;
+      if (a == MA_ERR_STATUS) read_want = {29'd0, shown_err};
+      if (a >= MA_CNT_IN && a <= MA_CNT_BYPASS) read_want = shown_count[(a-MA_CNT_IN)/4];
+      if ((a >= MA_ERR_STATUS && a <= MA_CNT_BYPASS) && !check_timing && !status[ST_IDLE])
+        read_check = 1'b0;
       if (stage_unknown.exists(a)) begin
         read_mask = (a == MA_ROW_ACTION) ? 32'h0000_0300 : (a == MA_ACT_META) ? 32'h8000_0000 : 0;
       end
@@ -811,6 +831,7 @@ package ma_tb_pkg;
             "APB write %03x data %08x strobe %h: pslverr %b, expected %b (status %05b/%05b)",
             vif.paddr, data, strb, dut_err, want_err, setup, access));
       if (want_err) return;
+      if (a == MA_ERR_STATUS) shown_err &= ~data[2:0];
       staging_effects(a, data, strb);
 
       // Row COMMIT lands in the cycle before o_pready, never a lookup cycle
@@ -835,6 +856,26 @@ package ma_tb_pkg;
       end
     endfunction
 
+    // Record the events of a PHV slot that advances out of its cycle 0, 4 or 6
+    function void record_events(ma_slot slot);
+      ma_phv_t phv = slot.item.phv;
+      ma_bank_t cfg = model.banks[slot.item.bank];
+      case (slot.pos)
+        0: begin
+          slot.bypass = phv.error || (phv.bitmap & cfg.gw_mask) != cfg.gw_value;
+          shown_count[0]++;
+          if (slot.bypass) shown_count[3]++;
+          if (phv.error) shown_err[MA_ERR_INPUT_ERROR] = 1'b1;
+        end
+        4: begin
+          if (!slot.bypass) shown_count[slot.hit ? 1 : 2]++;
+          if (slot.dup_hit) shown_err[MA_ERR_DUP_HIT] = 1'b1;
+        end
+        6: if (slot.no_action) shown_err[MA_ERR_NO_ACTION] = 1'b1;
+        default: ;
+      endcase
+    endfunction
+
     // Slots, admission and the output buffer for one cycle
     function void advance(bit out_hs);
       bit stall = obuf == 2;
@@ -846,6 +887,7 @@ package ma_tb_pkg;
       if (!stall) begin
         bit cycle0 = slots.size() != 0 && slots[slots.size()-1].pos == 0;
         foreach (slots[i]) if (slots[i].pos == 3) lookup(slots[i]);
+        foreach (slots[i]) if (!slots[i].is_ra) record_events(slots[i]);
         if (cover_notes) begin
           foreach (slots[i]) begin
             if (slots[i].pos == 7 && slots[i].forward_kind >= 0)
@@ -1219,6 +1261,11 @@ package ma_tb_pkg;
       read(MA_CNT_MISS, value);
       read(MA_CNT_BYPASS, value);
       read(MA_ERR_STATUS, value);
+      tally(shown_count[0] == model.cnt_in && shown_count[1] == model.cnt_hit &&
+            shown_count[2] == model.cnt_miss && shown_count[3] == model.cnt_bypass, $sformatf(
+            "bench counters %0d/%0d/%0d/%0d, model %0d/%0d/%0d/%0d", shown_count[0],
+            shown_count[1], shown_count[2], shown_count[3], model.cnt_in, model.cnt_hit,
+            model.cnt_miss, model.cnt_bypass));
       $display("count [cycle %0d] in %0d out %0d hit %0d miss %0d bypass %0d err %03b", now_cycle,
                phv_in, phv_out, model.cnt_hit, model.cnt_miss, model.cnt_bypass,
                model.err_status);

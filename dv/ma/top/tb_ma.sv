@@ -2019,7 +2019,59 @@ module tb_ma;
       $display("w1c   [cycle %0d] %s: bit after writes from offset -1 on %s", now_cycle,
                names[kind], writes);
     end
+    dup_hit_stall(dup_key);
     bench.check_counters();
+  endtask
+
+  // Hold a PHV that hits both ways in cycle 4 behind a full output buffer, and write one to
+  // DUP_HIT during the stall. The event is recorded only as the PHV leaves cycle 4, so the bit
+  // and CNT_HIT rise after the release and the write clears only the earlier hits.
+  task automatic dup_hit_stall(bit [127:0] dup_key);
+    ma_item items[3];
+    ma_slot held;
+    bit [31:0] value;
+    bit [31:0] hits;
+    wait_idle();
+    bench.read(MA_CNT_HIT, hits);
+    bench.write(MA_ERR_STATUS, 32'h7);
+    bench.ready.blocked = 1'b1;
+    for (int n = 0; n < 2; n++)
+      items[n] = bench.source.send(with_key(plain_phv(), dup_key), $sformatf("ahead %0d", n));
+    while (items[1].admit_cycle < 0) bench.step(1);
+    items[2] = bench.source.send(with_key(plain_phv(), dup_key), "held in cycle 4");
+    items[2].offer_at = items[1].admit_cycle + 5;
+
+    // Wait for the stall, then check where the third PHV is held
+    while (bench.obuf < 2) bench.step(1);
+    foreach (bench.slots[i])
+      if (!bench.slots[i].is_ra && bench.slots[i].item == items[2]) held = bench.slots[i];
+    tally(held != null && held.pos == 4, $sformatf("third PHV held in cycle %0d, wanted 4",
+                                                   held == null ? -1 : held.pos));
+    bench.read(MA_ERR_STATUS, value);
+    tally(value == 32'h1, $sformatf("ERR_STATUS %08x with two double hits out of cycle 4",
+                                    value));
+    bench.write(MA_ERR_STATUS, 32'h1);
+    bench.read(MA_ERR_STATUS, value);
+    tally(value == 32'h0, $sformatf("ERR_STATUS %08x after a write of one during the stall",
+                                    value));
+    bench.read(MA_CNT_HIT, value);
+    tally(value == hits + 2, $sformatf("CNT_HIT %0d during the stall, expected %0d", value,
+                                       hits + 2));
+    bench.step(8);
+    tally(bench.obuf == 2 && held.pos == 4, "stall ended before the release");
+    $display("w1c   [cycle %0d] double hit held in cycle 4, DUP_HIT cleared during the stall",
+             now_cycle);
+
+    // Release: the held PHV records its hit and DUP_HIT again
+    bench.ready.blocked = 1'b0;
+    wait_idle();
+    bench.read(MA_ERR_STATUS, value);
+    tally(value == 32'h1, $sformatf("ERR_STATUS %08x after the held double hit left cycle 4",
+                                    value));
+    bench.read(MA_CNT_HIT, value);
+    tally(value == hits + 3, $sformatf("CNT_HIT %0d after the release, expected %0d", value,
+                                       hits + 3));
+    bench.write(MA_ERR_STATUS, 32'h7);
   endtask
 
   // Reset in mid-traffic, then a PHV and an APB access in the first cycle after it
