@@ -143,7 +143,8 @@ Random traffic
      - Random banks and 16 random actions, rows in way A, way B or both,
        400 PHVs a round with random gaps and output ready, a SWAP in the
        middle of each round, and register accesses, READBACKs and reads
-       alongside. Every array word is read back at the end
+       alongside. READBACKs of committed rows and loaded action words are
+       compared whole. Every array word is read back at the end
      - 1 to 6
    * - ``parser_std``
      - PHVs that the parser model makes from the standard graph's packets,

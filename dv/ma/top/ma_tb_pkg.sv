@@ -779,25 +779,33 @@ package ma_tb_pkg;
     // Staging registers a READBACK or a write leaves known or not
     function void staging_effects(bit [11:0] a, bit [31:0] data, bit [3:0] strb);
       bit shadow = !model.active_bank();
+      bit [11:0] row_regs[$];
+      bit [11:0] act_regs[$];
+      for (int r = 0; r < 6; r++) row_regs.push_back(MA_ROW_KEY0 + 12'(4 * r));
+      for (int r = 0; r < 8; r++) act_regs.push_back(MA_ACT_OP0 + 12'(4 * r));
+      for (int r = 0; r < 3; r++) begin
+        act_regs.push_back(MA_ACT_META + 12'(4 * r));
+        act_regs.push_back(MA_ACT_SALU0_CTRL + 12'(4 * r));
+        act_regs.push_back(MA_ACT_SALU0_CTRL + 12'(16 + 4 * r));
+      end
       if (strb == 4'hF && stage_unknown.exists(a)) stage_unknown.delete(a);
+
+      // A COMMIT of staging the bench does not know leaves a row or word it does not know
       if (a == MA_ROW_CMD) begin
-        if (!data[16]) begin
-          row_written[data[8]][data[7:0]] = 1'b1;
-        end else if (!row_written[data[8]][data[7:0]]) begin
-          for (int r = 0; r < 6; r++) stage_unknown[MA_ROW_KEY0+12'(4*r)] = 1'b1;
-        end
+        bit known = 1'b1;
+        foreach (row_regs[r]) if (stage_unknown.exists(row_regs[r])) known = 1'b0;
+        if (!data[16]) row_written[data[8]][data[7:0]] = known;
+        else if (row_written[data[8]][data[7:0]])
+          foreach (row_regs[r]) stage_unknown.delete(row_regs[r]);
+        else foreach (row_regs[r]) stage_unknown[row_regs[r]] = 1'b1;
       end
       if (a == MA_ACT_CMD) begin
-        if (!data[16]) begin
-          act_written[shadow][data[3:0]] = 1'b1;
-        end else if (!act_written[shadow][data[3:0]]) begin
-          for (int r = 0; r < 8; r++) stage_unknown[MA_ACT_OP0+12'(4*r)] = 1'b1;
-          for (int r = 0; r < 3; r++) stage_unknown[MA_ACT_META+12'(4*r)] = 1'b1;
-          for (int r = 0; r < 3; r++) begin
-            stage_unknown[MA_ACT_SALU0_CTRL+12'(4*r)] = 1'b1;
-            stage_unknown[MA_ACT_SALU0_CTRL+12'(16+4*r)] = 1'b1;
-          end
-        end
+        bit known = 1'b1;
+        foreach (act_regs[r]) if (stage_unknown.exists(act_regs[r])) known = 1'b0;
+        if (!data[16]) act_written[shadow][data[3:0]] = known;
+        else if (act_written[shadow][data[3:0]])
+          foreach (act_regs[r]) stage_unknown.delete(act_regs[r]);
+        else foreach (act_regs[r]) stage_unknown[act_regs[r]] = 1'b1;
       end
     endfunction
 

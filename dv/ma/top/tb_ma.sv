@@ -711,12 +711,36 @@ module tb_ma;
     return phv;
   endfunction
 
+  // READBACK of a committed row and of a loaded action word, every staging register read
+  task automatic readback_committed();
+    bit way = 1'($urandom);
+    bit shadow = !model.active_bank();
+    int row = urange(0, 255);
+    int number = urange(0, 15);
+    bit [31:0] value;
+    for (int n = 0; n < 256 && !bench.row_written[way][row]; n++) row = (row + 1) % 256;
+    for (int n = 0; n < 16 && !bench.act_written[shadow][number]; n++) number = (number + 1) % 16;
+    if (bench.row_written[way][row]) begin
+      bench.write(MA_ROW_CMD, {15'd0, 1'b1, 7'd0, way, 8'(row)});
+      for (int r = 0; r < 6; r++) bench.read(MA_ROW_KEY0 + 12'(4 * r), value);
+    end
+    if (bench.act_written[shadow][number] && shadow == !model.active_bank()) begin
+      bench.write(MA_ACT_CMD, {15'd0, 1'b1, 12'd0, 4'(number)});
+      for (int r = 0; r < 8; r++) bench.read(MA_ACT_OP0 + 12'(4 * r), value);
+      for (int r = 0; r < 3; r++) begin
+        bench.read(MA_ACT_META + 12'(4 * r), value);
+        bench.read(MA_ACT_SALU0_CTRL + 12'(4 * r), value);
+        bench.read(MA_ACT_SALU0_CTRL + 12'(16 + 4 * r), value);
+      end
+    end
+  endtask
+
   // Register traffic alongside PHVs: array accesses, reads, staging and row work
   task automatic register_noise(ref bit stop, input ma_phv_t templates[$]);
     while (!stop) begin
       bit [63:0] word;
       bit [31:0] value;
-      case (urange(0, 9))
+      case (urange(0, 10))
         0, 1: bench.ra_write(1'($urandom), 9'($urandom), {rand32(), rand32()});
         2, 3: bench.ra_read(1'($urandom), 9'($urandom), word);
         4: bench.read(12'(4 * urange(0, 7)), value);
@@ -727,6 +751,7 @@ module tb_ma;
         end
         7: bench.write(MA_ACT_CMD, {15'd0, 1'b1, 12'd0, 4'($urandom)});
         8: bench.read(MA_KEY_SEL + 12'(4 * urange(0, 4)), value);
+        9: readback_committed();
         default: bench.step(urange(1, 40));
       endcase
     end
