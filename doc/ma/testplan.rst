@@ -259,7 +259,8 @@ Banks, registers and reset
      - 1
    * - ``reset_mid``
      - Reset in traffic, then a PHV and a STATUS read in the first cycle
-       after it
+       after it. Every action word of both banks is read back after the
+       reset, with its contents kept and its valid bit clear
      - 1 to 3
    * - ``regs``
      - ID, reset values, a read and a write of every address, strobes,

@@ -2099,6 +2099,37 @@ module tb_ma;
     bench.write(MA_ERR_STATUS, 32'h7);
   endtask
 
+  // READBACK every action word of both banks, swapping twice, and compare with the model
+  task automatic check_action_words(string when);
+    bit [11:0] regs[$];
+    int unsigned known = 0;
+    int unsigned differ = 0;
+    for (int r = 0; r < 8; r++) regs.push_back(MA_ACT_OP0 + 12'(4 * r));
+    for (int r = 0; r < 3; r++) begin
+      regs.push_back(MA_ACT_META + 12'(4 * r));
+      regs.push_back(MA_ACT_SALU0_CTRL + 12'(4 * r));
+      regs.push_back(MA_ACT_SALU0_CTRL + 12'(16 + 4 * r));
+    end
+    for (int side = 0; side < 2; side++) begin
+      bit shadow = !model.active_bank();
+      for (int n = 0; n < 16; n++) begin
+        if (bench.act_written[shadow][n]) known++;
+        bench.write(MA_ACT_CMD, {15'd0, 1'b1, 12'd0, 4'(n)});
+        foreach (regs[r]) begin
+          bit [31:0] value;
+          bit error;
+          bench.read(regs[r], value);
+          if (value != model.read(regs[r], error)) differ++;
+        end
+      end
+      bench.swap();
+    end
+    tally(known == 32 && differ == 0, $sformatf(
+          "%s: %0d of 32 action words known, %0d staging reads differ from the model", when,
+          known, differ));
+    $display("act   [cycle %0d] %s: action words of both banks read back", now_cycle, when);
+  endtask
+
   // Reset in mid-traffic, then a PHV and an APB access in the first cycle after it
   task automatic test_reset_mid();
     ma_phv_t templates[$];
@@ -2122,6 +2153,7 @@ module tb_ma;
           item = bench.source.send(random_variant(templates), "first cycle");
           bench.read(MA_STATUS, value);
           tally(value == 32'hC, $sformatf("STATUS %08x in the first cycle after reset", value));
+          check_action_words("after reset");
           bench.wait_sweep();
           random_config(templates);
           bench.swap();
