@@ -229,7 +229,8 @@ Banks, registers and reset
    * - ``errors``
      - The error flag, a false gateway, an invalid action on a hit and as the
        default action, key words, operands and destinations of 96 and up,
-       the counters and ERR_STATUS, and a GW_VALUE bit outside GW_MASK
+       the counters and ERR_STATUS, and a GW_VALUE bit outside GW_MASK. The
+       invalid words hold an INC, and the words it would reach must stay zero
      - 1, 2
    * - ``err_w1c``
      - Reads and writes of one to ERR_STATUS in every cycle around each

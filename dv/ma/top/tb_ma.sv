@@ -1696,6 +1696,12 @@ module tb_ma;
     acts[2].op_const[0] = 32'h0BAD_0BAD;
     acts[2].salu_ctrl[0] = salu_ctrl_word(1, INDEX_DATA, COND_ALWAYS, OPND_CONST, 0, OUT_NEW_LO);
     acts[2].salu_update[0] = salu_update_word(UPD_INC, UPD_KEEP, UPD_KEEP, UPD_KEEP);
+    acts[2].meta = meta_word(0, 0, 0);
+    acts[4] = acts[2];
+
+    // Load the invalid words too, so that their INC is in the action RAM
+    valid[2] = 1'b1;
+    valid[4] = 1'b1;
     b.default_action = 4;
     b.gw_mask = 32'h0000_00F0;
     b.gw_value = 32'h0000_0050;
@@ -1758,6 +1764,8 @@ module tb_ma;
     bench.read(MA_ERR_STATUS, value);
     tally(value == 32'h2, $sformatf("ERR_STATUS %08x after clearing INPUT_ERROR", value));
     expect_word(0, 9'h021, {32'd0, 32'(salu_hits)}, "word of the hits");
+    expect_word(0, 9'h022, 64'd0, "word of the invalid action on a hit");
+    expect_word(0, 9'h000, 64'd0, "word of the invalid default action");
 
     // GW_VALUE outside GW_MASK: everything bypasses
     b.gw_value = 32'h0000_0150;
