@@ -52,7 +52,8 @@ These checks run in every top-level test:
   the handshake outputs are known out of reset and low in reset.
 * Every APB access gets the PSLVERR that the model gives for the register
   state of its setup cycle, a read returns the value the model knows, and
-  each command takes the number of access cycles of the specification.
+  each command takes the number of access cycles of the specification. A
+  refused access ends in its first access cycle.
 * A row COMMIT never writes in a cycle in which the bench timing has a
   lookup.
 

@@ -1025,6 +1025,12 @@ package ma_tb_pkg;
               $display("apb   [cycle %0d] %s %03x data %08x strobe %h pslverr %b, status %05b",
                        now_cycle, vif.pwrite ? "write" : "read", vif.paddr,
                        vif.pwrite ? vif.pwdata : vif.prdata, vif.pstrb, vif.pslverr, status);
+
+            // A refused access ends in its first access cycle
+            if (vif.pslverr === 1'b1)
+              tally(access_cycles == 1, $sformatf(
+                    "refused APB %s %03x took %0d access cycles", vif.pwrite ? "write" : "read",
+                    vif.paddr, access_cycles));
             if (vif.pwrite) begin
               write_done(status_setup_cycle, status);
             end else begin
