@@ -54,6 +54,7 @@ These checks run in every top-level test:
   state of its setup cycle, a read returns the value the model knows, and
   each command takes the number of access cycles of the specification. A
   refused access ends in its first access cycle.
+* Most accesses carry nonzero address bits 1:0, which must be ignored.
 * A row COMMIT never writes in a cycle in which the bench timing has a
   lookup.
 

@@ -481,10 +481,13 @@ package ma_tb_pkg;
       vif.psel = 1'b1;
       vif.penable = 1'b0;
       vif.pwrite = write;
-      vif.paddr = addr;
       vif.pwdata = wdata;
       vif.pstrb = write ? strobe : 4'h0;
       vif.pprot = 3'($urandom);
+
+      // Reuse the random protection bits for address bits 1:0, which the stage ignores as
+      // well, so that the tests draw the same random numbers as before
+      vif.paddr = {addr[11:2], addr[1:0] | vif.pprot[1:0]};
       @(posedge vif.clk);
       #1;
       vif.penable = 1'b1;
