@@ -62,3 +62,12 @@ not complete, and weaknesses found by reading or by a test.
        ``stalls`` freeze the TCAM, but no held packet resolves on the entry
        being changed in that stall. The stage testbench checks that case
        against its model, and ``a_resolve_held_in_stall`` runs in every test
+   * - The model's random graphs are checked against the same interpreter
+     - The random graphs of the model testbench, 40 graphs of 100 packets
+       (``parser/unit/model`` in ``make test BLOCK=parser``)
+     - The graph generator's prediction and the model's both run
+       ``prs_core``, so the test checks only the register path into the
+       model. The interpreter is checked on its own by the hand values of
+       the model testbench and ``ext_bound``, the causes and P that
+       ``errors`` and ``lookahead`` state, and the scapy comparison of
+       ``kat``, which runs the standard graph only
