@@ -40,9 +40,12 @@ reading or by the gate-level checks. The first two are release checks.
        pessimistic there. Figures for each corner need an SDC for each, which
        the stock flow does not read. The block's area figure comes from
        ``make synth`` and has none of these buffers
-   * - CI time not measured on two cores
-     - 784 s on 8 cores with no other job (``.ci/run``)
-     - No run was made on two cores, where CI's limit is 120 minutes
+   * - CI over 30 minutes on two cores
+     - 4,241 s on 2 cores pinned with ``taskset`` beside a layout, against
+       784 s on 8 cores with no other job (``.ci/run``)
+     - The planted faults and the test builds scale with the cores. The run
+       stays inside CI's limit of 120 minutes, and the 30-minute aim is for
+       8 cores
    * - ``merger_data`` is bounded
      - Depth 7 (``make formal``)
      - A k-induction at depth 2 with the ``merger_count`` lemmas did not
