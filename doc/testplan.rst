@@ -124,8 +124,10 @@ Tests
        and 2)
      - Passes
    * - ``readback_stall``
-     - READBACK and staging reads while the sink holds ``i_m_tready`` low for
-       60 to 100 cycles with packets in the pipeline, then every packet checked
+     - READBACK, staging and STATUS reads while the sink holds ``i_m_tready``
+       low for 60 to 100 cycles with packets in the pipeline, then every packet
+       checked. At least one STATUS read must find a packet inside and IDLE
+       clear
      - Passes
    * - ``enable_toggle``
      - CTRL.ENABLE cleared and set four times in mid-traffic. No PHV is taken
@@ -155,7 +157,10 @@ match the model, a COMMIT write with PSTRB[0] set must take two access cycles,
 a READBACK write with PSTRB[0] set three and every other access one (reads of
 those registers included), ``o_phv_ready`` must be low in the second READBACK
 cycle, and
-a read of a register whose value the model knows must return it.
+a read of a register whose value the model knows must return it. A STATUS read
+must return IDLE clear when its setup cycle comes at least two cycles after the
+PHV handshake of a packet whose tlast beat has not been taken before that
+cycle.
 
 Coverage
 --------
@@ -659,6 +664,11 @@ Choices made where the specification is open
   waits, as AXI4-Stream asks of the whole beat.
 * The access length is not checked for a read of COMMIT or READBACK, or for a
   write to either without ``i_pstrb[0]``.
-* STATUS.IDLE is checked only once both sources are empty.
+* STATUS.IDLE is checked clear only while a packet with output is known to be
+  inside, and set only once both sources are empty. A read whose setup cycle
+  follows a PHV handshake by one cycle may see either value, because IDLE can
+  reach the register a cycle after the event. A packet with no output bytes
+  leaves at a point that the ports do not show, so it never makes IDLE
+  known.
 * In ``monte_carlo`` an output of zero bytes ends the chain with a failure,
   because there is no packet to feed back.

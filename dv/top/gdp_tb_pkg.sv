@@ -997,13 +997,27 @@ package gdp_tb_pkg;
   class gdp_apb;
     virtual gdp_if vif;
     gdp_ref_model  model;
+    gdp_scoreboard board;
     bit            check_reads = 1'b1;
     int unsigned   accesses;
     int unsigned   last_done_cycle;
+    int unsigned   idle_checks;
 
     function new(virtual gdp_if vif, gdp_ref_model model);
       this.vif = vif;
       this.model = model;
+    endfunction
+
+    // Packet that the block holds through the given setup cycle, or -1 when none is sure. A
+    // PHV taken in the cycle before the setup cycle is left out, because IDLE may reach the
+    // register one cycle after the handshake. A packet whose tlast beat is taken in the setup
+    // cycle is still inside during it.
+    function int held_packet(int unsigned setup_cycle);
+      if (board == null) return -1;
+      foreach (board.pending[i]) begin
+        if (board.pending[i].phv_cycle + 2 <= setup_cycle) return board.pending[i].index;
+      end
+      return -1;
     endfunction
 
     function void idle();
@@ -1025,7 +1039,11 @@ package gdp_tb_pkg;
       bit          known;
       bit [31:0]   expect_data;
       int          expect_cycles;
+      int          held = -1;
       bit [11:0]   a = {addr[11:2], 2'b00};
+
+      // Note a packet inside for a STATUS read
+      if (!write && a == REG_STATUS) held = held_packet(now_cycle);
 
       // Drive the setup phase
       vif.psel = 1'b1;
@@ -1081,6 +1099,10 @@ package gdp_tb_pkg;
         if (known && rdata !== expect_data) begin
           tally(1'b0, $sformatf("APB read %03x returned %08x, expected %08x", addr, rdata,
                                 expect_data));
+        end
+        if (held >= 0) begin
+          idle_checks++;
+          tally(rdata[1] === 1'b0, $sformatf("STATUS.IDLE set while packet %0d was inside", held));
         end
       end
       if (write) model.apply_write(addr, wdata, strobe, expect_error, done_cycle);
@@ -1522,6 +1544,7 @@ package gdp_tb_pkg;
       model = new();
       board = new();
       apb = new(vif, model);
+      apb.board = board;
       phv = new(vif, model, board);
       packets = new(vif);
       sink = new(vif, board);
@@ -2152,8 +2175,9 @@ package gdp_tb_pkg;
     endtask
 
     task test_readback_stall();
-      gdp_program progs[16];
-      bit [31:0]  value;
+      gdp_program  progs[16];
+      bit [31:0]   value;
+      int unsigned checks = apb.idle_checks;
       bring_up_random(progs);
       set_rates(0, 0, 100);
       for (int round = 0; round < 4; round++) begin
@@ -2162,14 +2186,18 @@ package gdp_tb_pkg;
         sink.hold_until = now_cycle + 60 + urange(0, 40);
         $display("readback_stall: round %0d sink stalled until cycle %0d", round, sink.hold_until);
         step(5);
+        apb.read(REG_STATUS, value);
         for (int p = round; p < 16; p += 4) begin
           apb.write(REG_READBACK, p);
+          apb.read(REG_STATUS, value);
           for (int s = 0; s < 32; s++) apb.read(REG_STAGE_SLOT + 12'(4 * s), value);
           apb.read(REG_STAGE_POLICY, value);
         end
         while (now_cycle < sink.hold_until) step(1);
         drain();
       end
+      $display("readback_stall: %0d STATUS reads with a packet inside", apb.idle_checks - checks);
+      tally(apb.idle_checks > checks, "no STATUS read met a packet inside");
       check_counters();
     endtask
 
