@@ -118,10 +118,13 @@ Tests
        matches (seeds 1 and 2)
      - Passes
    * - ``bank_swap``
-     - Two different program sets, 24 SWAPs during full-rate traffic with and
-       without backpressure, and a COMMIT, READBACK and staging readout after
-       each. At least one PHV handshake must meet a SWAP access cycle (seeds 1
-       and 2)
+     - Two different program sets and 24 SWAPs during full-rate traffic with
+       and without backpressure. After each SWAP one shadow entry is replaced
+       by a different program during traffic, retried until its COMMIT meets a
+       PHV handshake, and each retry changes the entry again. READBACK must
+       return the new entry, and packets on that program after the next SWAP
+       must follow it. At least one PHV handshake must meet a SWAP access cycle
+       and at least one COMMIT must meet a PHV handshake (seeds 1 and 2)
      - Passes
    * - ``readback_stall``
      - READBACK, staging and STATUS reads while the sink holds ``i_m_tready``

@@ -2139,6 +2139,8 @@ package gdp_tb_pkg;
       gdp_program set_b[16];
       bit [31:0]  value;
       int         meetings = 0;
+      int         commit_meetings = 0;
+      int         rounds = 24;
       for (int p = 0; p < 16; p++) begin
         set_a[p] = random_program_checked();
         set_b[p] = random_program_checked();
@@ -2148,8 +2150,9 @@ package gdp_tb_pkg;
       for (int p = 0; p < 16; p++) apb.commit(p, set_b[p]);
       apb.write(REG_CTRL, 32'h1);
       set_rates(0, 0, 60);
-      for (int round = 0; round < 24; round++) begin
+      for (int round = 0; round < rounds; round++) begin
         bit    met = 1'b0;
+        bit    commit_met;
         string note = "";
         sink.ready_percent = (round % 2) ? 100 : 60;
         while (phv.queue.size() > 0) step(1);
@@ -2162,17 +2165,71 @@ package gdp_tb_pkg;
         if (met) note = ", PHV accepted in the same cycle";
         $display("bank_swap: round %0d swap in cycle %0d with %0d packets pending%s", round,
                  apb.last_done_cycle, board.pending.size(), note);
-        // Commit and read back into the new shadow bank while traffic runs
-        apb.commit(round % 16, (round % 2) ? set_b[round % 16] : set_a[round % 16]);
-        apb.write(REG_READBACK, round % 16);
-        for (int s = 0; s < 32; s += 7) apb.read(REG_STAGE_SLOT + 12'(4 * s), value);
-        apb.read(REG_STAGE_POLICY, value);
+
+        // Send packets on the program that the last round replaced, now in the active bank
+        if (round > 0) begin
+          for (int i = 0; i < 4; i++) send(random_item((round - 1) % 16, 400));
+        end
+
+        // Replace one program of the shadow bank and read it back
+        commit_in_traffic(round % 16, commit_met);
+        commit_meetings += commit_met;
+        read_back(round % 16);
         apb.read(REG_PROG_VALID, value);
       end
-      $display("bank_swap: %0d of 24 swaps met a PHV handshake", meetings);
+      apb.write(REG_SWAP, 32'h1);
+      for (int i = 0; i < 4; i++) send(random_item((rounds - 1) % 16, 400));
+      $display("bank_swap: %0d of %0d swaps met a PHV handshake", meetings, rounds);
       tally(meetings > 0, "no PHV handshake met a SWAP access cycle");
+      $display("bank_swap: %0d of %0d new programs were committed in a PHV handshake cycle",
+               commit_meetings, rounds);
+      tally(commit_meetings > 0, "no COMMIT of a new program met a PHV handshake");
       finish_traffic();
     endtask
+
+    // Replace a shadow entry while traffic runs, until a COMMIT meets a PHV handshake. The
+    // first attempt stages a new random program, and each later one loads the staging buffer
+    // from another entry by READBACK. Every attempt changes what the entry holds, so that a
+    // write lost to a packet read shows in the READBACK that follows.
+    task commit_in_traffic(int number, output bit met);
+      int         shadow = 1 - model.bank_for(now_cycle + 1);
+      gdp_program new_prog;
+
+      met = 1'b0;
+      do new_prog = random_program_checked();
+      while (same_program(new_prog, model.programs[shadow][number]));
+      for (int attempt = 0; attempt < 48 && !met; attempt++) begin
+        int other = (number + attempt) % 16;
+        while (phv.queue.size() < 4) send(random_item(urange(0, 15), 400));
+        if (attempt == 0) begin
+          apb.commit(number, new_prog);
+        end else begin
+          if (other == number || !model.valid[shadow][other] ||
+              same_program(model.programs[shadow][other], model.programs[shadow][number])) continue;
+          apb.write(REG_READBACK, other);
+          apb.write(REG_COMMIT, number);
+        end
+        foreach (phv.accept_cycles[c]) met |= phv.accept_cycles[c] == apb.last_done_cycle;
+        if (met) begin
+          $display("bank_swap: COMMIT to program %0d met a PHV handshake in cycle %0d, attempt %0d",
+                   number, apb.last_done_cycle, attempt);
+        end
+      end
+    endtask
+
+    // Load a shadow entry into the staging buffer and read every field of it
+    task read_back(int number);
+      bit [31:0] value;
+      apb.write(REG_READBACK, number);
+      for (int s = 0; s < 32; s++) apb.read(REG_STAGE_SLOT + 12'(4 * s), value);
+      apb.read(REG_STAGE_POLICY, value);
+    endtask
+
+    static function bit same_program(gdp_program one, gdp_program other);
+      if (one.policy_reg() != other.policy_reg()) return 1'b0;
+      for (int s = 0; s < 32; s++) if (one.slot_reg(s) != other.slot_reg(s)) return 1'b0;
+      return 1'b1;
+    endfunction
 
     task test_readback_stall();
       gdp_program  progs[16];
