@@ -101,16 +101,20 @@ Tests
    * - ``latency``
      - Cycles from the PHV handshake to the first ``o_m_tvalid`` for P of 0,
        63, 64, 132 and 255 and H of 0, 42, 64 and 192, with the block idle, the
-       payload offered and the sink ready. All 20 figures must be equal, at
+       payload offered and the sink ready. Four more packets each go through
+       the IPv4 and the IPv6 stack program and a random program with IPv4 and
+       UDP checksum updates and push or pop. All 32 figures must be equal, at
        most 12 and equal to the specified 10
      - Passes, 10 cycles every time
    * - ``zero_idle``
      - Back-to-back packets with H at least P, every input length from 64 to
        9,216 with the growth cycling over 0 to 128, then every growth from 0
-       to 128 at 64, 65, 127, 128, 1,514 and 9,216 bytes. Any idle output
-       cycle between the first and the last beat fails, and so does a packet cut
-       at the reset MAX_LEN
-     - Passes, 0 idle cycles in 700,801 beats, about 110 s
+       to 128 at 64, 65, 127, 128, 1,514 and 9,216 bytes, then 300 packets of
+       64 to 1,514 bytes through the IPv4 and IPv6 stack programs and a random
+       program with checksum updates and push or pop. Any idle output cycle
+       between the first and the last beat fails, and so does a packet cut at
+       the reset MAX_LEN
+     - Passes, 0 idle cycles in 704,796 beats, about 110 s
    * - ``reset_mid``
      - Reset in mid-traffic three times, with the neighbour models reset too.
        A PHV and an APB access start in the first cycle after reset, the PHV

@@ -1933,6 +1933,39 @@ package gdp_tb_pkg;
       return item;
     endfunction
 
+    // Packet on any program, with the given bitmap and offset and payload bytes behind it
+    function tb_item program_item(int prog, bit [31:0] bitmap, int offset, int payload);
+      tb_item item = binary_item(0, offset, offset + payload, prog);
+      item.txn.bitmap = bitmap;
+      item.txn.action = $sformatf("prog %0d bitmap %08x P %0d L %0d", prog, bitmap, offset,
+                                  offset + payload);
+      return item;
+    endfunction
+
+    // Total header length H of a program for a bitmap
+    static function int header_length(gdp_program prog, bit [31:0] bitmap);
+      int total = 0;
+      for (int s = 0; s < 32; s++) begin
+        if ((bitmap[prog.slots[s].index] | prog.slots[s].push) & ~prog.slots[s].pop) begin
+          total += prog.slots[s].len;
+        end
+      end
+      return total;
+    endfunction
+
+    // Random program that rewrites an IPv4 header and the UDP checksum and pushes or pops
+    static function gdp_program rewrite_program();
+      gdp_program prog;
+      bit         moves;
+      do begin
+        prog = random_program_checked();
+        moves = 1'b0;
+        for (int s = 0; s < 32; s++) moves |= prog.slots[s].push ^ prog.slots[s].pop;
+      end while (!prog.policy.udp_csum || !(prog.policy.ip4a_csum || prog.policy.ip4a_len) ||
+                 !moves);
+      return prog;
+    endfunction
+
     // Bring-up shared by most tests
     task bring_up(gdp_program progs[16], bit both_banks = 1);
       reset(4);
@@ -2031,22 +2064,29 @@ package gdp_tb_pkg;
       gdp_program  progs[16];
       int          offsets[5] = '{0, 63, 64, 132, 255};
       int          headers[4] = '{0, 42, 64, 192};
+      bit [31:0]   bitmaps[4] = '{32'h15, 32'h3D, 32'h7F, 32'h0};
       int unsigned figures[$];
       progs[0] = binary_program();
+      progs[1] = stack_program(0);
+      progs[2] = stack_program(1);
+      progs[3] = rewrite_program();
       bring_up(progs, 0);
       set_rates(0, 0, 100);
       foreach (offsets[o]) begin
         foreach (headers[h]) begin
-          tb_item item = binary_item(headers[h], offsets[o], offsets[o] + 300);
-          int earlier = board.latencies.size();
-          drain();
-          step(4);
-          send(item, 0, 1);
-          step(8);
-          phv.queue.push_back(item);
-          while (board.latencies.size() == earlier) step(1);
-          figures.push_back(board.latencies[earlier]);
-          $display("latency: P %3d H %3d -> %0d cycles", offsets[o], headers[h], board.latencies[earlier]);
+          int unsigned figure;
+          latency_of(binary_item(headers[h], offsets[o], offsets[o] + 300), figure);
+          figures.push_back(figure);
+        end
+      end
+
+      // Repeat with the rewrite programs, whose packets push, pop and update checksums
+      for (int prog = 1; prog <= 3; prog++) begin
+        foreach (bitmaps[b]) begin
+          int unsigned figure;
+          latency_of(program_item(prog, (prog == 3 && b == 3) ? $urandom : bitmaps[b],
+                                  offsets[(prog + b) % 5], 300), figure);
+          figures.push_back(figure);
         end
       end
       foreach (figures[i]) begin
@@ -2055,6 +2095,22 @@ package gdp_tb_pkg;
       tally(figures[0] <= 12, $sformatf("latency %0d above 12", figures[0]));
       tally(figures[0] == LATENCY, $sformatf("latency %0d, the specification gives %0d", figures[0], LATENCY));
       finish_traffic();
+    endtask
+
+    // Offer the payload first, then the PHV to an idle block, and return the latency
+    task latency_of(tb_item item, output int unsigned figure);
+      int earlier = board.latencies.size();
+      drain();
+      step(4);
+      send(item, 0, 1);
+      step(8);
+      phv.queue.push_back(item);
+      while (board.latencies.size() == earlier) step(1);
+      figure = board.latencies[earlier];
+      $display("latency: prog %0d bitmap %08x P %3d H %3d -> %0d cycles", item.txn.prog,
+               item.txn.bitmap, item.txn.offset,
+               header_length(model.programs[model.bank_for(now_cycle)][item.txn.prog],
+                             item.txn.bitmap), figure);
     endtask
 
     function tb_item idle_item(int length, int pushed);
@@ -2066,11 +2122,35 @@ package gdp_tb_pkg;
       return binary_item(offset + pushed, offset, length);
     endfunction
 
+    // Packet with H at most 192, H at least P and growth H - P of at most 128
+    function tb_item rewrite_idle_item(int number, gdp_program prog);
+      bit [31:0] bitmap;
+      int        header;
+      int        offset;
+      int        length;
+      int        tries = 0;
+      do begin
+        bitmap = chance(20) ? 32'h15 : $urandom;
+        header = header_length(prog, bitmap);
+        tries++;
+      end while (header > HDR_MAX && tries < 50);
+      if (header > HDR_MAX) begin
+        bitmap = 32'd0;
+        header = header_length(prog, bitmap);
+      end
+      offset = urange(header > 128 ? header - 128 : 0, header > 255 ? 255 : header);
+      length = urange(offset > 64 ? offset : 64, 1514);
+      return program_item(number, bitmap, offset, length - offset);
+    endfunction
+
     task test_zero_idle();
       gdp_program  progs[16];
       int          special[6] = '{64, 65, 127, 128, 1514, 9216};
       int          pushed = 0;
       progs[0] = binary_program();
+      progs[1] = stack_program(0);
+      progs[2] = stack_program(1);
+      progs[3] = rewrite_program();
       bring_up(progs, 0);
       set_rates(0, 0, 100);
       sink.restart_count();
@@ -2088,6 +2168,14 @@ package gdp_tb_pkg;
         end
         $display("zero_idle: pushed counts 0 to 128 at length %0d queued", special[l]);
       end
+
+      // Keep the stream full with the rewrite programs
+      for (int count = 0; count < 300; count++) begin
+        int prog = 1 + count % 3;
+        throttle_phv(4);
+        send(rewrite_idle_item(prog, progs[prog]));
+      end
+      $display("zero_idle: 300 packets on the rewrite programs queued");
       drain();
       $display("zero_idle: %0d beats, %0d idle output cycles", sink.beats, sink.idle_cycles());
       tally(sink.idle_cycles() == 0, $sformatf("%0d idle output cycles", sink.idle_cycles()));
