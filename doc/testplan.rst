@@ -144,7 +144,8 @@ Tests
      - Reset values, access types, unmapped and read-only accesses, write-only
        reads, PSTRB on every writable register and command, the MAX_LEN floor,
        two breaks of each commit rule R1 to R5, unused slots exempt from the
-       rules, READBACK of a valid and an invalid entry, SWAP, and each error
+       rules, READBACK of a valid and an invalid entry, unused slots with LEN
+       0, 65, 100 and 127 read back as ((LEN - 1) mod 64) + 1, SWAP, and each error
        cause once with its sticky bit, its counters, W1C and CNT_CLEAR. A PHV
        handshake and an output tlast are also timed to meet CNT_CLEAR and W1C
        in the same cycle, and the counter must end at 1 and the bit set

@@ -467,7 +467,13 @@ package gdp_tb_pkg;
         end
         REG_COMMIT: begin
           if (strobe[0]) begin
-            programs[shadow][wdata[3:0]] = decode(stage_slot, stage_policy);
+            gdp_program prog = decode(stage_slot, stage_policy);
+
+            // Keep LEN - 1 in six bits as the array does, which only an unused slot notices
+            for (int s = 0; s < 32; s++) begin
+              prog.slots[s].len = 7'(6'(prog.slots[s].len - 7'd1)) + 7'd1;
+            end
+            programs[shadow][wdata[3:0]] = prog;
             valid[shadow][wdata[3:0]] = 1'b1;
           end
         end
@@ -2461,9 +2467,22 @@ package gdp_tb_pkg;
       end
       prog = stack_program();
       prog.slots[9] = '{index: 5'd9, push: 1'b1, pop: 1'b1, base: 8'd223, len: 7'd100};
+      prog.slots[10] = '{index: 5'd10, push: 1'b1, pop: 1'b1, base: 8'd0, len: 7'd0};
+      prog.slots[11] = '{index: 5'd11, push: 1'b1, pop: 1'b1, base: 8'd200, len: 7'd65};
+      prog.slots[12] = '{index: 5'd12, push: 1'b1, pop: 1'b1, base: 8'd255, len: 7'd127};
       prog.slots[3].base = 8'd161;
       apb.commit(5, prog);
       apb.read(REG_PROG_VALID, value);
+
+      // Unused slots read back with LEN folded to 1 to 64
+      $display("regs: readback of unused slots with LEN 100, 0, 65 and 127");
+      read_back(5);
+      for (int s = 9; s <= 12; s++) begin
+        apb.read(REG_STAGE_SLOT + 12'(4 * s), value);
+        tally(value[14:8] == 7'((int'(prog.slots[s].len) + 63) % 64 + 1),
+              $sformatf("slot %0d committed with LEN %0d reads back LEN %0d", s, prog.slots[s].len,
+                        value[14:8]));
+      end
 
       $display("regs: readback");
       apb.write(REG_STAGE_POLICY, 32'h0);
