@@ -148,7 +148,8 @@ Tests
        0, 65, 100 and 127 read back as ((LEN - 1) mod 64) + 1, SWAP, and each error
        cause once with its sticky bit, its counters, W1C and CNT_CLEAR. A PHV
        handshake and an output tlast are also timed to meet CNT_CLEAR and W1C
-       in the same cycle, and the counter must end at 1 and the bit set
+       in the same cycle, and the counter must end at 1 and the bit set, as
+       the model's own ERR_STATUS predicts
      - Passes
    * - ``pcap``
      - Packets from ``input.pcap`` built by the match-action model, checked

@@ -272,6 +272,7 @@ package gdp_tb_pkg;
     bit [31:0]   ctrl;
     int unsigned max_len;
     bit [7:0]    err_status;
+    int unsigned set_cycle[8];
     bit [31:0]   pkt_in;
     bit [31:0]   pkt_out;
     bit [31:0]   errors;
@@ -308,6 +309,7 @@ package gdp_tb_pkg;
       ctrl = 32'd0;
       max_len = MAX_LEN_RESET;
       err_status = 8'd0;
+      foreach (set_cycle[c]) set_cycle[c] = 0;
       pkt_in = 0;
       pkt_out = 0;
       errors = 0;
@@ -342,6 +344,14 @@ package gdp_tb_pkg;
         enable_base = enable_value.pop_front();
         void'(enable_cycle.pop_front());
       end
+    endfunction
+
+    // Set sticky cause bits in the cycle of the event
+    function void set_causes(bit [7:0] causes, int unsigned cycle);
+      for (int c = 0; c < 8; c++) begin
+        if (causes[c]) set_cycle[c] = cycle;
+      end
+      err_status |= causes;
     endfunction
 
     function bit [31:0] prog_valid_reg();
@@ -457,7 +467,14 @@ package gdp_tb_pkg;
         end
         REG_SWAP: if (strobe[0] && wdata[0]) flips.push_back(cycle);
         REG_MAX_LEN: max_len = merge_strobe(max_len, wdata, strobe) % 16384;
-        REG_ERR_STATUS: if (strobe[0]) err_status &= ~wdata[7:0];
+        REG_ERR_STATUS: begin
+          // Keep a bit set in the access cycle itself, whichever side was called first
+          for (int c = 0; c < 8; c++) begin
+            if (strobe[0] && wdata[c] && !(err_status[c] && set_cycle[c] == cycle)) begin
+              err_status[c] = 1'b0;
+            end
+          end
+        end
         REG_CNT_CLEAR: begin
           if (strobe[0] && wdata[0]) pkt_in = 0;
           if (strobe[0] && wdata[1]) pkt_out = 0;
@@ -693,7 +710,9 @@ package gdp_tb_pkg;
       else pkt_out++;
       if (exp.causes != 0) errors++;
       if (exp.causes[CAUSE_TRUNC]) truncs++;
-      err_status |= exp.causes;
+
+      // Set the sticky bits of a dropped packet now, the others at their tlast handshake
+      if (exp.drop) set_causes(exp.causes, cycle);
       for (int c = 0; c < 8; c++) cause_count[c] += exp.causes[c];
       return exp;
     endfunction
@@ -714,6 +733,7 @@ package gdp_tb_pkg;
 
   // Output checker
   class gdp_scoreboard;
+    gdp_ref_model model;
     gdp_expect   pending[$];
     int unsigned received;
     int unsigned dropped;
@@ -760,6 +780,7 @@ package gdp_tb_pkg;
       end
       exp = pending.pop_front();
       received++;
+      if (model != null) model.set_causes(exp.causes, now_cycle);
       latencies.push_back(first_cycle - exp.phv_cycle);
       out_length[exp.index] = data.size();
       out_tuser[exp.index] = tuser;
@@ -1549,6 +1570,7 @@ package gdp_tb_pkg;
       this.vif = vif;
       model = new();
       board = new();
+      board.model = model;
       apb = new(vif, model);
       apb.board = board;
       phv = new(vif, model, board);
@@ -2617,7 +2639,9 @@ package gdp_tb_pkg;
       write_at_tlast(item, REG_ERR_STATUS, 32'h10);
       apb.read(REG_ERR_STATUS, value);
       tally(value[CAUSE_IN_ERR] == 1'b1, $sformatf("ERR_STATUS %02x after a set met its W1C", value));
-      model.err_status = value[7:0] | 8'h10;
+      tally(value == model.err_status,
+            $sformatf("ERR_STATUS %02x after a set met its W1C, expected %02x", value,
+                      model.err_status));
 
       $display("regs: tlast meets CNT_CLEAR of PKT_OUT and ERRORS");
       apb.write(REG_CNT_CLEAR, 32'h1F);
