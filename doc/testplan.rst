@@ -96,7 +96,8 @@ Tests
      - 1,500 packets per seed over 15 random programs that obey the commit
        rules and one uncommitted program, random bitmaps, offsets, payloads up
        to 9,300 bytes, random MAX_LEN, malformed tkeep and tuser, with random
-       gaps, stalls and backpressure (seeds 1 to 6)
+       gaps, stalls and backpressure (seeds 1 to 6). Some programs place IP4A
+       above the UDP slot and some use IP4B as the PH slot
      - Passes
    * - ``latency``
      - Cycles from the PHV handshake to the first ``o_m_tvalid`` for P of 0,

@@ -1838,6 +1838,9 @@ package gdp_tb_pkg;
       if (slots >= 2 && chance(70)) begin
         udp = urange(1, slots - 1);
         ip_a = urange(0, udp - 1);
+
+        // Now and then place IP4A above the UDP slot, where its new fields enter m'
+        if (udp < slots - 1 && chance(30)) ip_a = urange(udp + 1, slots - 1);
       end else if (chance(50)) begin
         ip_a = urange(0, slots - 1);
       end
@@ -1869,7 +1872,7 @@ package gdp_tb_pkg;
         for (int s = udp; s < 32; s++) begin
           int length;
           if (!gdp_ref_model::used(prog, s) && s != udp) continue;
-          if (s == ip_b) begin
+          if (s == ip_a || s == ip_b) begin
             length = prog.slots[s].len;
           end else begin
             length = (s == udp) ? 8 + 2 * urange(0, chance(80) ? 0 : 8) : 2 * urange(1, 12);
@@ -1891,7 +1894,7 @@ package gdp_tb_pkg;
         if (prog.policy.udp_csum) begin
           prog.policy.ph_ipv6 = chance(30);
           prog.policy.tunnel = chance(50);
-          ph = ip_a;
+          ph = (ip_b >= 0 && chance(50)) ? ip_b : ip_a;
           if (prog.policy.ph_ipv6) begin
             // An IPv6 pseudo-header needs 40 bytes below the UDP slot
             ph = (ip_a == 0 && udp > 1) ? 1 : 0;
@@ -2003,9 +2006,31 @@ package gdp_tb_pkg;
 
     // Bring up both banks with random legal programs in the first count numbers
     task bring_up_random(output gdp_program progs[16], input int count = 16);
-      for (int p = 0; p < count; p++) progs[p] = random_program_checked();
+      int above = 0;
+      int ph_b = 0;
+      for (int p = 0; p < count; p++) begin
+        // Make program 0 place IP4A above the UDP slot and program 1 use IP4B as the PH slot
+        do progs[p] = random_program_checked();
+        while ((p == 0 && !ip4a_above_udp(progs[p])) || (p == 1 && !ip4b_as_ph(progs[p])));
+        above += ip4a_above_udp(progs[p]);
+        ph_b += ip4b_as_ph(progs[p]);
+      end
+      $display("programs: %0d with IP4A above the UDP slot, %0d with IP4B as the PH slot", above,
+               ph_b);
       bring_up(progs, 1);
     endtask
+
+    static function bit ip4a_above_udp(gdp_program prog);
+      tb_policy_t pol = prog.policy;
+      return (pol.ip4a_csum || pol.ip4a_len) && (pol.udp_csum || pol.udp_len) &&
+             pol.ip4a_slot > pol.udp_slot;
+    endfunction
+
+    static function bit ip4b_as_ph(gdp_program prog);
+      tb_policy_t pol = prog.policy;
+      return (pol.ip4b_csum || pol.ip4b_len) && pol.udp_csum && !pol.ph_ipv6 &&
+             pol.ph_slot == pol.ip4b_slot;
+    endfunction
 
     // Bring up the IPv4, IPv6 and IPv6 tunnel stack programs as 1, 2 and 3 and keep the outputs
     task bring_up_stacks(gdp_program progs[16]);
