@@ -486,7 +486,8 @@ package gdp_tb_pkg;
           if (strobe[0]) begin
             gdp_program prog = decode(stage_slot, stage_policy);
 
-            // Keep LEN - 1 in six bits as the array does, which only an unused slot notices
+            // Fold LEN to ((LEN - 1) mod 64) + 1 as READBACK shows it, which only an unused slot
+            // notices
             for (int s = 0; s < 32; s++) begin
               prog.slots[s].len = 7'(6'(prog.slots[s].len - 7'd1)) + 7'd1;
             end
