@@ -61,8 +61,8 @@ current constraints.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, PHV handshake to first output beat | fixed, at most 12 cycles | 10 cycles for P of 0, 63, 64, 132, 255 and H of 0, 42, 64, 192 | `make test` (`top/latency`) |
-| Idle output cycles, back-to-back packets, 64 to 9,216 bytes, 0 to 128 pushed | 0 | 0 in 700,801 beats | `make test` (`top/zero_idle`) |
+| Latency, PHV handshake to first output beat | fixed, at most 12 cycles | 10 cycles for P of 0, 63, 64, 132, 255 and H of 0, 42, 64, 192, and on three programs with checksum updates and push or pop | `make test` (`top/latency`) |
+| Idle output cycles, back-to-back packets, 64 to 9,216 bytes, 0 to 128 pushed | 0 | 0 in 704,796 beats, on program 0 and on three programs with checksum updates and push or pop | `make test` (`top/zero_idle`) |
 | Deparser tests | pass | 29 runs | `make test BLOCK=deparser` |
 | Cell area, the 16 program table tiles included | under 40,000 um2 | 37,454 um2 | `make synth BLOCK=deparser` |
 | Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 649 ps (`o_phv_ready` against its 40 % output budget), 1,155 ps register to register | `make synth BLOCK=deparser` |
@@ -174,7 +174,7 @@ Features:
 | Latency, PHV handshake to `o_phv_valid`, idle stage | fixed, at most 12 cycles | 10 cycles over 30 PHVs, and 11 and 10 for a PHV one and two cycles behind another | `make test` (`ma/top/latency`) |
 | Throughput, output always ready | one PHV every two cycles | 400 PHVs at 1.997 cycles each in, 2.000 out | `make test` (`ma/top/throughput`) |
 | Input stalls at 100GbE wire pacing with register accesses running | none | none in 600 frames of 64 bytes (34 accesses), 600 frames of 64 to 9,216 bytes (1,271 accesses) and 60 frames of 9,216 bytes (481 accesses) | `make test` (`ma/top/wire_pace`) |
-| Stage tests | pass | 58 runs (45 top-level, 13 unit) | `make test BLOCK=ma` |
+| Stage tests | pass | 59 runs (46 top-level, 13 unit) | `make test BLOCK=ma` |
 | Cell area, the RAM tiles included | under 24,000 um2 | 22,552 um2 | `make synth BLOCK=ma` |
 | Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,076 ps (an APB input into the action staging registers against its 40 % input budget), 1,513 ps register to register | `make synth BLOCK=ma` |
 | Paths from an input port to an output port | only the reset gating of the three handshakes | none other | `make synth BLOCK=ma` |
