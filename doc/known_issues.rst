@@ -80,3 +80,14 @@ reading or by the gate-level checks. The first two are release checks.
      - none
      - The binaries of ``make coverage`` can draw other values from the same
        seed than those of ``make test``, so their random traffic differs
+   * - Counters never reach their upper bits
+     - About 10,000 events at most in one test (``make test``)
+     - PKT_IN, PKT_OUT, ERRORS, TRUNCS and DROPS can only be cleared, never
+       preset, so bit 31 and the 32-bit wrap need more than 2^31 events. A
+       counter built narrower than 32 bits would pass every test
+   * - STATUS.IDLE is not checked low for every kind of packet
+     - Checked on reads while a taken packet's last output beat is still
+       ahead (``top/readback_stall`` and every STATUS read in ``make test``)
+     - A packet with no output bytes and the input tail read after a MAX_LEN
+       cut leave no mark at the output port by which the testbench can tell
+       that they are still inside, so reads in those cycles are not compared
