@@ -91,3 +91,11 @@ reading or by the gate-level checks. The first two are release checks.
      - A packet with no output bytes and the input tail read after a MAX_LEN
        cut leave no mark at the output port by which the testbench can tell
        that they are still inside, so reads in those cycles are not compared
+   * - Reset gating of the handshakes not checked on the netlist
+     - ``dv/gls/tb_gls_reset.sv`` samples no output while reset is held
+       (``make gls``)
+     - ``o_phv_ready``, ``o_s_tready``, ``o_pready`` and ``o_m_tvalid`` must
+       be low in every cycle of reset, and the RTL tests check it, but a
+       netlist whose reset gate on one of them was lost would pass the
+       deparser's gate-level checks. The parser's and the stage's reset
+       benches do check it
