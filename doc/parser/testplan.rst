@@ -86,7 +86,9 @@ Unit tests
    * - ``ingress``
      - ``gdp_prs_ingress`` against the window, length, longer flag, UPSTREAM
        and turn the specification gives: single-beat bursts, ENABLE, reset in
-       traffic and wire pacing
+       traffic and wire pacing. In a burst of 40 single-beat packets the first
+       six must be taken in consecutive cycles from the first offer and the
+       rest one every two cycles, and all 40 must be handed off
      - 4 seeds
    * - ``model``
      - ``prs_model_pkg`` itself against hand values for IPv4, IPv6, every

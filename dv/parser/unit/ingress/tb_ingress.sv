@@ -16,6 +16,8 @@ module tb_ingress;
   localparam int SWEEP_LAST = 300;
   localparam int JUMBO_LEN = 9216;
   localparam int TRACE_FRAMES = 8;
+  localparam int BURST_PACKETS = 40;
+  localparam int BURST_FILL = 6;
 
   // One beat on the input, offered no earlier than its cycle and its gap after the beat before
   typedef struct {
@@ -103,6 +105,7 @@ module tb_ingress;
   int                          num_failed;
   longint                      handoff_cycles[$];
   longint                      accept_cycles [$];
+  longint                      first_offer;
 
   gdp_prs_ingress dut (
       .i_clk         (clk),
@@ -320,6 +323,7 @@ module tb_ingress;
       if (!advance) busy_until++;
 
       // Input handshake
+      if (s_tvalid && first_offer < 0) first_offer = cycle;
       if (s_tvalid && !s_tready) stalls++;
       if (pkt_in !== (s_tvalid && s_tready && pkt_beats.size() == 0)) fail("o_pkt_in wrong");
       if (s_tvalid && s_tready) begin
@@ -453,6 +457,7 @@ module tb_ingress;
     check_turns = turns;
     handoff_cycles.delete();
     accept_cycles.delete();
+    first_offer = -1;
     @(negedge clk);
   endtask
 
@@ -553,18 +558,53 @@ module tb_ingress;
     // Single-beat packets back to back
     begin_case("burst_single_beat", 100, 0, 1'b1);
     trace_on = 1'b1;
-    for (int i = 0; i < 40; i++) queue_packet(1, random_keep(), 1'b0, 0);
+    for (int i = 0; i < BURST_PACKETS; i++) queue_packet(1, random_keep(), 1'b0, 0);
     repeat (14) @(negedge clk);
     trace_on = 1'b0;
     finish_case("burst_single_beat");
     print_trace(12);
-    if (handoff_cycles.size() == 40 && handoff_cycles[39] - handoff_cycles[0] != 78) begin
+    if (handoff_cycles.size() != BURST_PACKETS ||
+        handoff_cycles[BURST_PACKETS-1] - handoff_cycles[0] != 2 * (BURST_PACKETS - 1)) begin
       num_failed++;
-      $display("FAIL burst_single_beat_rate: 40 hand-offs in %0d cycles, expected 78",
-               handoff_cycles[39] - handoff_cycles[0]);
+      $display("FAIL burst_single_beat_rate: %0d hand-offs in %0d cycles, expected %0d in %0d",
+               handoff_cycles.size(),
+               handoff_cycles.size() > 0 ? handoff_cycles[$] - handoff_cycles[0] : 0,
+               BURST_PACKETS, 2 * (BURST_PACKETS - 1));
     end else begin
       num_passed++;
       $display("PASS burst_single_beat_rate");
+    end
+
+    // Check each first beat against one per cycle for six packets, then one every two cycles
+    errors  = 0;
+    reports = 0;
+    if (accept_cycles.size() != BURST_PACKETS) begin
+      fail($sformatf("%0d first beats accepted, expected %0d", accept_cycles.size(), BURST_PACKETS
+           ));
+    end
+    if (accept_cycles.size() > 0 && accept_cycles[0] != first_offer) begin
+      fail($sformatf(
+           "first packet accepted %0d cycles after it was offered", accept_cycles[0] - first_offer
+           ));
+    end
+    foreach (accept_cycles[i]) begin
+      longint expected;
+      expected = (i < BURST_FILL) ? i : (BURST_FILL - 1) + 2 * (i - BURST_FILL + 1);
+      if (accept_cycles[i] - accept_cycles[0] != expected) begin
+        fail($sformatf(
+             "packet %0d of the burst accepted at +%0d, expected +%0d",
+             i,
+             accept_cycles[i] - accept_cycles[0],
+             expected
+             ));
+      end
+    end
+    if (errors == 0) begin
+      num_passed++;
+      $display("PASS burst_single_beat_accept");
+    end else begin
+      num_failed++;
+      $display("FAIL burst_single_beat_accept (%0d mismatches)", errors);
     end
     repeat (40) @(negedge clk);
 
