@@ -72,6 +72,9 @@ Unit tests
      - ``gdp_ma_match`` against a row model: hits in either way, both ways
        and neither, the valid bit of each bank, default actions, COMMIT and
        READBACK next to lookups, and lookups held by stalls in cycles 3 to 6.
+       Near keys read a row whose stored key differs from theirs in one bit
+       of each key field, or in four bits of a field chosen so that both
+       keys share the row in that way, and must miss in either way.
        Random slots run without stalls and with 20 % and 60 % stalled cycles
      - directed, 4 random seeds
    * - ``salu``

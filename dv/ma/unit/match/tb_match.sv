@@ -701,6 +701,75 @@ module tb_match;
     end_case("lookup_stalls");
   endtask
 
+  // Flips of one 16-bit key field whose CRC in a way is zero, at most four bits each
+  function automatic void same_row_flips(int way, int field, output logic [15:0] flips[$]);
+    logic [ROW_IDX_W-1:0] column[16];
+    flips.delete();
+    for (int b = 0; b < 16; b++) column[b] = hash_of(KEY_W'(1) << (16 * field + b), way);
+    for (int value = 1; value < 65536; value++) begin
+      logic [ROW_IDX_W-1:0] crc = '0;
+      if ($countones(16'(value)) > 4) continue;
+      for (int b = 0; b < 16; b++) if (value[b]) crc ^= column[b];
+      if (crc == '0) flips.push_back(16'(value));
+    end
+  endfunction
+
+  // Keys that read a stored key's row but differ from it in one bit or a few bits of a field
+  task automatic test_near_keys();
+    int one_bit = 0;
+    int few_bits = 0;
+    int weights[5] = '{default: 0};
+    slot_c probe;
+    slot_c other;
+    slot_c found;
+    begin_case("near_keys");
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      for (int field = 0; field < KEY_W / 16; field++) begin
+        logic [15:0] flips[$];
+
+        // Store the key with one bit flipped in the row of the key itself
+        for (int b = 0; b < 16; b++) begin
+          logic [KEY_W-1:0] key = random_key();
+          logic [KEY_W-1:0] stored = key ^ (KEY_W'(1) << (16 * field + b));
+          void'(queue_commit(way, hash_of(key, way), stored, 2'b11));
+          drain();
+          probe = queue_lookup(key, $urandom_range(1));
+          drain();
+          if (!probe.looked || probe.hit) begin
+            fail($sformatf("%s: not a one-bit miss", describe(probe)));
+          end
+          one_bit++;
+        end
+
+        // Look up keys of the stored key's own row, a few bits away
+        same_row_flips(way, field, flips);
+        if (flips.size() == 0) fail($sformatf("way %0d field %0d: no same-row flip", way, field));
+        for (int pick = 0; pick < 3 && flips.size() > 0; pick++) begin
+          logic [KEY_W-1:0] key = random_key();
+          logic [15:0] flip = (pick == 0) ? flips[0] : flips[$urandom_range(flips.size()-1)];
+          logic [KEY_W-1:0] near = key ^ (KEY_W'(flip) << (16 * field));
+          if (hash_of(near, way) != hash_of(key, way)) begin
+            fail($sformatf("way %0d field %0d: flip %h moves the row", way, field, flip));
+          end
+          void'(place(key, way, 2'b11));
+          drain();
+          probe = queue_lookup(near, 0);
+          other = queue_lookup(near, 1);
+          found = queue_lookup(key, $urandom_range(1));
+          drain();
+          if (!probe.looked || probe.hit || other.hit || !found.hit) begin
+            fail($sformatf("%s: not a same-row miss next to a hit", describe(probe)));
+          end
+          few_bits++;
+          weights[$countones(flip)]++;
+        end
+      end
+    end
+    $display("    %0d one-bit and %0d same-row keys (%0d of 2 bits, %0d of 3, %0d of 4)", one_bit,
+             few_bits, weights[2], weights[3], weights[4]);
+    end_case("near_keys");
+  endtask
+
   // Random lookups, other slots, COMMITs, READBACKs, bank changes and stalls
   task automatic test_random(string name, int count, int stalls);
     begin_case(name);
@@ -754,6 +823,7 @@ module tb_match;
       test_commit_near();
       test_readback();
       test_stalls();
+      test_near_keys();
     end
 
     if (group == "random" || group == "all") begin
