@@ -146,8 +146,10 @@ by the low five bits of the code and a range compare.
 
 The functions must be called with constants only. A call with a signal
 argument would synthesize the comparisons and arithmetic as logic. The
-testbenches and the reference model keep their own copy of the numbering, so
-that a fault in the map is not carried into the expected values.
+testbenches and the reference model read the same constants from
+``gdp_ma_pkg``. To keep a fault in the map out of the expected values, the
+top-level, stateful ALU and model testbenches check each constant against the
+numbering of the specification before they run.
 
 Flow control
 ------------

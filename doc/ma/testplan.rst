@@ -43,9 +43,9 @@ Checks in every cycle
 
 These checks run in every top-level test:
 
-* At time 0, every register offset, field code and hash generator that the
-  bench takes from ``gdp_ma_pkg`` equals the value of the interface
-  specification.
+* At time 0, every register offset, field code, hash generator and
+  container map constant that the bench takes from ``gdp_ma_pkg`` equals the
+  value of the interface specification.
 * ``o_phv_valid`` and ``o_phv_ready`` match the output buffer and input skid
   of the bench timing in every cycle.
 * Both PHV ports keep valid and data stable until the transfer is taken, and
@@ -81,12 +81,15 @@ Unit tests
      - ``gdp_ma_salu`` against the update rules: every condition, update
        kind, carry and output select, both index and operand sources, a
        disabled instruction, the clear sweep, and pairs of PHV and register
-       slots on one word with stalls placed in each cycle of the later slot
+       slots on one word with stalls placed in each cycle of the later slot.
+       Every run first checks the package's container map against the
+       specification
      - directed, 2 stall seeds, 4 random seeds
    * - ``model``
      - ``ma_model_pkg`` against the hash vectors, the known-answer uses of the
        specification, both ways, the gateway, containers of every width and
-       of 96 and up, every update kind, reset values and the register rules
+       of 96 and up, the package's container map, every update kind, reset
+       values and the register rules
      - 1
 
 Top-level tests

@@ -270,7 +270,14 @@ module tb_ma;
     bad += pin("SRC_B_DATA", SRC_B_DATA, 1);
     bad += pin("SRC_B_SALU0", SRC_B_SALU0, 2);
     bad += pin("SRC_B_SALU1", SRC_B_SALU1, 3);
-    tally(bad == 0, $sformatf("%0d of 76 package codes and offsets differ from the spec",
+
+    // Container map
+    bad += pin("NUM_CONTAINERS", NUM_CONTAINERS, 96);
+    bad += pin("CONT_BASE_16", CONT_BASE_16, 32);
+    bad += pin("CONT_BASE_32", CONT_BASE_32, 64);
+    bad += pin("BYTE_BASE_16", BYTE_BASE_16, 32);
+    bad += pin("BYTE_BASE_32", BYTE_BASE_32, 96);
+    tally(bad == 0, $sformatf("%0d of 81 package codes and offsets differ from the spec",
                               bad));
   endfunction
 

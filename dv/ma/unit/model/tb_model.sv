@@ -543,6 +543,13 @@ module tb_model;
     ma_phv_t in, out, expected;
     $display("-- Containers 96 and up, overlaps");
 
+    // Package container map against the numbering of the spec
+    check("map NUM_CONTAINERS", NUM_CONTAINERS == 96, $sformatf("%0d", NUM_CONTAINERS));
+    check("map CONT_BASE_16", CONT_BASE_16 == 32, $sformatf("%0d", CONT_BASE_16));
+    check("map CONT_BASE_32", CONT_BASE_32 == 64, $sformatf("%0d", CONT_BASE_32));
+    check("map BYTE_BASE_16", BYTE_BASE_16 == 32, $sformatf("%0d", BYTE_BASE_16));
+    check("map BYTE_BASE_32", BYTE_BASE_32 == 96, $sformatf("%0d", BYTE_BASE_32));
+
     // Key word 3 from container 100
     put(model, MA_KEY_SEL, ma_key_sel(64, 65, 66, 100));
     for (int w = 0; w < 4; w++) put(model, MA_MATCH_MASK0 + 12'(4 * w), 32'hFFFF_FFFF);

@@ -188,6 +188,31 @@ module tb_salu;
     return phv;
   endfunction
 
+  // Pin the package's container map to the numbering of the spec
+  function automatic void check_container_map();
+    int unsigned seen[5] = '{
+        NUM_CONTAINERS, CONT_BASE_16, CONT_BASE_32, BYTE_BASE_16, BYTE_BASE_32
+    };
+    int unsigned want[5] = '{96, 32, 64, 32, 96};
+    string names[5] = '{"NUM_CONTAINERS", "CONT_BASE_16", "CONT_BASE_32", "BYTE_BASE_16",
+                        "BYTE_BASE_32"};
+    int bad = 0;
+    $display("case container_map");
+    foreach (seen[n]) begin
+      if (seen[n] != want[n]) begin
+        bad++;
+        $display("  FAIL gdp_ma_pkg::%s is %0d, the spec gives %0d", names[n], seen[n], want[n]);
+      end
+    end
+    if (bad == 0) begin
+      num_passed++;
+      $display("PASS container_map");
+    end else begin
+      num_failed++;
+      $display("FAIL container_map (%0d constants differ)", bad);
+    end
+  endfunction
+
   // Model of one half's update
   function automatic logic [HALF_W-1:0] update(logic [3:0] kind, logic [HALF_W-1:0] half,
                                                logic [HALF_W-1:0] operand, logic carry);
@@ -927,6 +952,7 @@ module tb_salu;
     if (!$value$plusargs("GROUP=%s", group)) group = "all";
     void'($urandom(seed));
     $display("tb_salu: seed %0d, group %s", seed, group);
+    check_container_map();
 
     ra_release = -1;
     begin_case("reset_sweep");
