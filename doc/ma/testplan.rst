@@ -88,8 +88,11 @@ Unit tests
    * - ``model``
      - ``ma_model_pkg`` against the hash vectors, the known-answer uses of the
        specification, both ways, the gateway, containers of every width and
-       of 96 and up, the package's container map, every update kind, reset
-       values and the register rules
+       of 96 and up, the package's container map, reset values and the
+       register rules. Every update kind and condition runs on two or three
+       value pairs that no two kinds or conditions agree on, except the codes
+       that the specification makes equal, with lo one below, equal to and
+       one above the operand, and the Bloom word keeps its other bits under OR
      - 1
 
 Top-level tests

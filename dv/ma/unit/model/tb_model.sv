@@ -316,7 +316,7 @@ module tb_model;
     ma_action_t word = empty_action();
     ma_phv_t in, out;
     bit [7:0] flags[5] = '{0, 0, 0, 1, 1};
-    bit [7:0] bloom[5] = '{0, 1, 1, 1, 1};
+    bit [7:0] bloom[5] = '{8'h50, 8'h51, 8'h51, 8'h51, 8'h51};
     $display("-- Count-min row and Bloom filter");
 
     // Count-min in array 0 with threshold 3, Bloom bit in array 1
@@ -333,6 +333,9 @@ module tb_model;
     commit_row(model, 1, HOST_ROW_B, {HOST, 96'd0}, 7, 0, 0, 1);
     swap(model);
 
+    // Start the Bloom word with other bits set and bit 0 clear, so OR keeps them
+    model.set_array_word(1, HOST_INDEX1, 64'h0000_0A50);
+
     // The other key words change, the masked key does not
     for (int n = 0; n < 5; n++) begin
       in = flow_phv();
@@ -347,7 +350,7 @@ module tb_model;
     check("sketch way B", model.last_hit_b && !model.last_hit_a && model.last_way == 1 &&
           model.last_row_a == HOST_ROW_A, model.last_text());
     check_word("sketch count", 64'd5, model.array_word(0, HOST_INDEX0));
-    check_word("bloom bit", 64'd1, model.array_word(1, HOST_INDEX1));
+    check_word("bloom bit", 64'h0000_0A51, model.array_word(1, HOST_INDEX1));
   endtask
 
   task automatic test_max();
@@ -627,58 +630,93 @@ module tb_model;
   task automatic test_salu_kinds();
     ma_model model = new();
     ma_phv_t in = flow_phv();
-    bit [31:0] lo = 32'h0000_0010, hi = 32'h8000_0001, operand = 32'h0000_0030;
-    bit [31:0] results[16] = '{32'h10, 32'h30, 32'h40, 32'hFFFF_FFE0, 32'h11, 32'h30, 32'h10,
-                               32'h30, 32'h0, 32'h10, 32'h10, 32'h10, 32'h10, 32'h10, 32'h10,
-                               32'h10};
-    bit holds[8] = '{1, 0, 1, 1, 0, 0, 0, 0};
+    bit [31:0] hi = 32'h8000_0001;
     bit [63:0] expected;
+
+    // Two pairs that tell every kind apart, the second with the operand above 2^31
+    bit [31:0] kind_lo[2] = '{32'h0000_005A, 32'h0000_003C};
+    bit [31:0] kind_operand[2] = '{32'h0000_003C, 32'h8000_005A};
+    bit [31:0] results[2][16] = '{
+        '{32'h5A, 32'h3C, 32'h96, 32'h1E, 32'h5B, 32'h5A, 32'h3C, 32'h7E, 32'h0, 32'h5A, 32'h5A,
+          32'h5A, 32'h5A, 32'h5A, 32'h5A, 32'h5A},
+        '{32'h3C, 32'h8000_005A, 32'h8000_0096, 32'h7FFF_FFE2, 32'h3D, 32'h8000_005A, 32'h3C,
+          32'h8000_007E, 32'h0, 32'h3C, 32'h3C, 32'h3C, 32'h3C, 32'h3C, 32'h3C, 32'h3C}
+    };
+
+    // lo one below the operand, equal to it, and one above it across bit 31
+    bit [31:0] cond_lo[3] = '{32'h0000_002F, 32'h0000_0030, 32'h8000_0000};
+    bit [31:0] cond_operand[3] = '{32'h0000_0030, 32'h0000_0030, 32'h7FFF_FFFF};
+    bit holds[3][8] = '{
+        '{1, 0, 1, 1, 0, 0, 0, 0},
+        '{1, 1, 0, 0, 1, 0, 0, 0},
+        '{1, 0, 1, 0, 1, 0, 0, 0}
+    };
     $display("-- Stateful conditions and kinds");
-    put(model, MA_DEFAULT_DATA, operand);
-    swap(model);
 
     // Each kind on lo, condition ALWAYS, OUT_SEL NEW_LO
-    for (int kind = 0; kind < 16; kind++) begin
-      ma_action_t word = empty_action();
-      ma_phv_t out;
-      word.salu_ctrl[0] = ma_salu_ctrl(1, INDEX_DATA, COND_ALWAYS, OPND_DATA, 0, OUT_NEW_LO);
-      word.salu_update[0] = ma_salu_update(4'(kind), 4'(kind), UPD_KEEP, UPD_KEEP);
-      word.op[0] = ma_act_op(OP_SET, 4'hF, C_OUT, 0, SRC_B_SALU0);
-      commit_action(model, 0, word);
+    for (int pair = 0; pair < 2; pair++) begin
+      bit [31:0] lo = kind_lo[pair];
+      put(model, MA_DEFAULT_DATA, kind_operand[pair]);
       swap(model);
-      commit_action(model, 0, word);
+      put(model, MA_DEFAULT_DATA, kind_operand[pair]);
       swap(model);
-      model.set_array_word(0, 48, {hi, lo});
-      out = model.process(in, model.active_bank());
-      check($sformatf("kind %0d", kind), ma_phv_cont(out, C_OUT) == results[kind] &&
-            model.array_word(0, 48) == {hi, results[kind]},
-            $sformatf("%016h", model.array_word(0, 48)));
+      for (int kind = 0; kind < 16; kind++) begin
+        ma_action_t word = empty_action();
+        ma_phv_t out;
+        word.salu_ctrl[0] = ma_salu_ctrl(1, INDEX_DATA, COND_ALWAYS, OPND_DATA, 0, OUT_NEW_LO);
+        word.salu_update[0] = ma_salu_update(4'(kind), 4'(kind), UPD_KEEP, UPD_KEEP);
+        word.op[0] = ma_act_op(OP_SET, 4'hF, C_OUT, 0, SRC_B_SALU0);
+        commit_action(model, 0, word);
+        swap(model);
+        commit_action(model, 0, word);
+        swap(model);
+        model.set_array_word(0, kind_operand[pair][8:0], {hi, lo});
+        out = model.process(in, model.active_bank());
+        check($sformatf("kind %0d, lo %h operand %h", kind, lo, kind_operand[pair]),
+              ma_phv_cont(out, C_OUT) == results[pair][kind] &&
+              model.array_word(0, kind_operand[pair][8:0]) == {hi, results[pair][kind]},
+              $sformatf("%016h", model.array_word(0, kind_operand[pair][8:0])));
+      end
     end
 
     // Each condition picks LO_TRUE SET or LO_FALSE CLEAR, OUT_SEL COND and ZERO
-    for (int cond = 0; cond < 8; cond++) begin
-      ma_action_t word = empty_action();
-      ma_phv_t out;
-      word.salu_ctrl[0] = ma_salu_ctrl(1, INDEX_DATA, 3'(cond), OPND_DATA, 0, OUT_COND);
-      word.salu_update[0] = ma_salu_update(UPD_SET, UPD_CLEAR, UPD_INC, UPD_SUB);
-      word.salu_ctrl[1] = ma_salu_ctrl(1, INDEX_DATA, 3'(cond), OPND_DATA, 0, 3'(5 + cond % 3));
-      word.op[0] = ma_act_op(OP_SET, 4'hF, C_OUT, 0, SRC_B_SALU0);
-      word.op[1] = ma_act_op(OP_SET, 4'hF, 74, 0, SRC_B_SALU1);
-      commit_action(model, 0, word);
+    for (int pair = 0; pair < 3; pair++) begin
+      bit [31:0] lo = cond_lo[pair];
+      bit [31:0] operand = cond_operand[pair];
+      bit [8:0] index = operand[8:0];
+      put(model, MA_DEFAULT_DATA, operand);
       swap(model);
-      commit_action(model, 0, word);
+      put(model, MA_DEFAULT_DATA, operand);
       swap(model);
-      model.set_array_word(0, 48, {hi, lo});
-      model.set_array_word(1, 48, 64'h1);
-      out = model.process(in, model.active_bank());
-      expected = holds[cond] ? {hi + 32'd1, operand} : {hi - operand, 32'd0};
-      check($sformatf("cond %0d", cond),
-            ma_phv_cont(out, C_OUT) == 32'(holds[cond]) && ma_phv_cont(out, 74) == 0 &&
-            model.array_word(0, 48) == expected, $sformatf("%016h", model.array_word(0, 48)));
+      for (int cond = 0; cond < 8; cond++) begin
+        ma_action_t word = empty_action();
+        ma_phv_t out;
+        word.salu_ctrl[0] = ma_salu_ctrl(1, INDEX_DATA, 3'(cond), OPND_DATA, 0, OUT_COND);
+        word.salu_update[0] = ma_salu_update(UPD_SET, UPD_CLEAR, UPD_INC, UPD_SUB);
+        word.salu_ctrl[1] = ma_salu_ctrl(1, INDEX_DATA, 3'(cond), OPND_DATA, 0, 3'(5 + cond % 3));
+        word.op[0] = ma_act_op(OP_SET, 4'hF, C_OUT, 0, SRC_B_SALU0);
+        word.op[1] = ma_act_op(OP_SET, 4'hF, 74, 0, SRC_B_SALU1);
+        commit_action(model, 0, word);
+        swap(model);
+        commit_action(model, 0, word);
+        swap(model);
+        model.set_array_word(0, index, {hi, lo});
+        model.set_array_word(1, index, 64'h1);
+        out = model.process(in, model.active_bank());
+        expected = holds[pair][cond] ? {hi + 32'd1, operand} : {hi - operand, 32'd0};
+        check($sformatf("cond %0d, lo %h operand %h", cond, lo, operand),
+              ma_phv_cont(out, C_OUT) == 32'(holds[pair][cond]) && ma_phv_cont(out, 74) == 0 &&
+              model.array_word(0, index) == expected,
+              $sformatf("%016h", model.array_word(0, index)));
+      end
     end
 
-    // NE with lo equal, LT and GE at the boundary
-    model.set_array_word(0, 48, {hi, operand});
+    // GE with lo equal, hi MIN on the true side
+    put(model, MA_DEFAULT_DATA, 32'h0000_0030);
+    swap(model);
+    put(model, MA_DEFAULT_DATA, 32'h0000_0030);
+    swap(model);
+    model.set_array_word(0, 48, {hi, 32'h0000_0030});
     begin
       ma_action_t word = empty_action();
       ma_phv_t out;
@@ -690,7 +728,7 @@ module tb_model;
       commit_action(model, 0, word);
       swap(model);
       out = model.process(in, model.active_bank());
-      check("ge equal, hi min", model.array_word(0, 48) == {operand, operand} &&
+      check("ge equal, hi min", model.array_word(0, 48) == {32'h0000_0030, 32'h0000_0030} &&
             ma_phv_cont(out, C_OUT) == hi, $sformatf("%016h", model.array_word(0, 48)));
     end
   endtask
