@@ -38,6 +38,26 @@ comparison. Any failure, or no pass at all, ends the run with ``$fatal`` and a
 non-zero exit status. A test also fails when no output beat is taken for
 20,000 cycles while packets are pending.
 
+Test lists
+~~~~~~~~~~
+
+Each line of a ``tests.txt`` list gives a test name and its plusargs, and
+``#`` starts a comment. The lists of the parser, the stage and the joined
+testbench and every unit list have the same form. A line for a known failure
+ends with the word ``xfail`` and a Python regular expression, the rest of the
+line, that names the failure:
+
+.. code-block:: text
+
+   full_rate +SEED=1 +CASES=@identity +PATH=model xfail parser input stalled in \d+ cycles at wire pacing|parser packet output waited on a full 32-beat buffer in
+
+Such a run counts as a known failure only when the simulation ends with its
+summary line and every failed check line (a line that begins with ``FAIL``,
+or a simulator ``%Error``) matches the expression. Its ``check`` step then
+still runs and must pass. A watchdog, a time-out, a crash and any failed check
+that does not match count as failures of ``make test``. A run that passes
+counts as an unexpected pass and fails it too.
+
 Checks on every packet
 ----------------------
 

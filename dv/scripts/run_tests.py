@@ -17,17 +17,30 @@ EXTRA_ARGS = []
 
 
 def read_list(path):
-    """Return (name, args, xfail) for each line of a test list."""
+    """Return (name, args, expect) for each line of a test list.
+
+    A line may end with the word xfail and a regular expression, the rest of the line, that
+    every failed check of the run must match. expect is that expression, or None."""
     tests = []
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             words = line.split("#", 1)[0].split()
             if not words:
                 continue
-            xfail = words[-1] == "xfail"
-            if xfail:
-                words = words[:-1]
-            tests.append((words[0], words[1:], xfail))
+            expect = None
+            if "xfail" in words:
+                at = words.index("xfail")
+                expect = " ".join(words[at + 1:])
+                words = words[:at]
+                if not expect or not words:
+                    raise SystemExit("runner: %s line %d: xfail must be followed by the failure "
+                                     "it expects" % (path, number))
+                try:
+                    re.compile(expect)
+                except re.error as error:
+                    raise SystemExit("runner: %s line %d: bad xfail pattern: %s"
+                                     % (path, number, error))
+            tests.append((words[0], words[1:], expect))
     return tests
 
 
@@ -57,7 +70,32 @@ def verdict(status, output, summary=SUMMARY):
     return failed == 0 and passed > 0, found[-1]
 
 
-def run_case(job, suite, timeout, number=0):
+FAILURE_LINE = re.compile(r"^(FAIL\b.*|.*%(?:Error|Fatal)\b.*)$", re.M)
+FINISH_LINE = re.compile(r"%Fatal\b.*: test \S+ failed\s*$|%Error: .*Verilog \$stop\s*$")
+
+
+def expected_failure(status, output, expect):
+    """Return None when a simulation failed only in the way its xfail line names, else why not."""
+    found = SUMMARY.findall(output)
+    if status == -1:
+        return "wall-clock time-out"
+    if status < 0:
+        return "crashed on signal %d" % -status
+    if not found:
+        return "no summary line"
+    failed = int(found[-1][1])
+    lines = [line.strip() for line in FAILURE_LINE.findall(output)
+             if not FINISH_LINE.search(line)]
+    checks = [line for line in lines if line.startswith("FAIL")]
+    other = [line for line in lines if not re.search(expect, line)]
+    if other:
+        return "unexpected failure: " + other[0]
+    if failed == 0 or len(checks) < failed:
+        return "expected failure absent (%d failed, %d matching lines)" % (failed, len(checks))
+    return None
+
+
+def run_case(job, suite, timeout, number=0, expect=None):
     kind, name, args, seed = job
     build = suite["build"]
     coverage = suite["coverage"]
@@ -99,8 +137,9 @@ def run_case(job, suite, timeout, number=0):
     if cases and suite["check"]:
         steps.append([sys.executable, suite["scapy"], "check", "--dir", case_dir])
 
-    ok = True
-    summary = None
+    # Run the steps, and let an xfail run go on to its check step only if it failed as named
+    result = "pass"
+    summary = figure = None
     for command in steps:
         status, output = run(command, log, timeout)
         ok, summary = verdict(status, output)
@@ -111,9 +150,19 @@ def run_case(job, suite, timeout, number=0):
         if ok and cover_args and command[0] == binary and not os.path.exists(data):
             ok = False
             summary = "no coverage data written"
+        if not ok and expect is not None and command[0] == binary:
+            reason = expected_failure(status, output, expect)
+            if reason is None:
+                result = "xfail"
+                figure = summary
+                continue
+            summary = reason
         if not ok:
+            result = "fail"
             break
-    return label, ok, summary, time.time() - start, log
+    if result == "xfail":
+        summary = figure
+    return label, result, summary, time.time() - start, log
 
 
 def suite_parser(parser):
@@ -143,26 +192,25 @@ def read_suite(options):
 
     # Collect the unit and top-level runs
     jobs = []
-    xfails = set()
+    expects = []
     unit_dir = os.path.join(ROOT, options.dv, "unit")
     for unit in sorted(os.listdir(unit_dir)) if os.path.isdir(unit_dir) else []:
         listing = os.path.join(unit_dir, unit, "tests.txt")
         if os.path.exists(listing):
-            for name, args, xfail in read_list(listing):
+            for name, args, expect in read_list(listing):
                 seed = next((a.split("=", 1)[1] for a in args if a.startswith("+SEED=")), "1")
                 rest = [a for a in args if not a.startswith("+SEED=")]
                 jobs.append(("unit", unit, tuple(rest + ["+NAME=" + name]), seed))
-                if xfail:
-                    xfails.add(jobs[-1])
+                expects.append(expect)
         elif os.path.exists(os.path.join(unit_dir, unit, "tb.f")):
             jobs.append(("unit", unit, (), "1"))
-    for name, args, xfail in read_list(os.path.join(ROOT, options.dv, "top", "tests.txt")):
+            expects.append(None)
+    for name, args, expect in read_list(os.path.join(ROOT, options.dv, "top", "tests.txt")):
         seed = next((a.split("=", 1)[1] for a in args if a.startswith("+SEED=")), "1")
         rest = [a for a in args if not a.startswith("+SEED=")]
         jobs.append(("top", name, tuple(rest), seed))
-        if xfail:
-            xfails.add(jobs[-1])
-    return suite, jobs, xfails
+        expects.append(expect)
+    return suite, jobs, expects
 
 
 def main():
@@ -185,12 +233,12 @@ def main():
     # Number the runs of each block in list order
     runs = []
     for suite_options in suites:
-        suite, jobs, xfails = read_suite(suite_options)
+        suite, jobs, expects = read_suite(suite_options)
         for number, job in enumerate(jobs):
             label = "%s/%s" % (job[0], job[1])
             if options.only and options.only not in label:
                 continue
-            runs.append((suite, number, job, job in xfails))
+            runs.append((suite, number, job, expects[number]))
     if not runs:
         print("runner: no test found")
         print("0 passed, 1 failed")
@@ -199,29 +247,29 @@ def main():
     print("runner: %d runs on %d jobs" % (len(runs), options.jobs), flush=True)
     passed = failed = expected = unexpected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = {pool.submit(run_case, job, suite, options.timeout, number): (suite, xfail)
-                   for suite, number, job, xfail in runs}
+        futures = {pool.submit(run_case, job, suite, options.timeout, number, expect):
+                   (suite, expect) for suite, number, job, expect in runs}
         for future in concurrent.futures.as_completed(futures):
-            suite, xfail = futures[future]
-            label, ok, summary, seconds, log = future.result()
+            suite, expect = futures[future]
+            label, result, summary, seconds, log = future.result()
             if suite["name"]:
                 label = suite["name"] + " " + label
             if isinstance(summary, str):
                 figure = summary
             else:
                 figure = ("%s passed, %s failed" % summary) if summary else "no summary line"
-            if xfail:
-                word = "XPASS" if ok else "XFAIL"
-                if ok:
-                    unexpected += 1
-                else:
-                    expected += 1
+            if result == "xfail":
+                word = "XFAIL"
+                expected += 1
+            elif result == "pass" and expect is not None:
+                word = "XPASS"
+                unexpected += 1
+            elif result == "pass":
+                word = "PASS"
+                passed += 1
             else:
-                word = "PASS" if ok else "FAIL"
-                if ok:
-                    passed += 1
-                else:
-                    failed += 1
+                word = "FAIL"
+                failed += 1
             print("%-5s %-44s %6.1f s  %s" % (word, label, seconds, figure), flush=True)
             if word in ("FAIL", "XPASS"):
                 print("      log: %s" % os.path.relpath(log, ROOT), flush=True)
