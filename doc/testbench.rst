@@ -600,6 +600,12 @@ The testbench gates both links for random spans to give the stage input gaps
 and output backpressure. A gate is raised only in the cycle after a transfer,
 so a PHV that is offered is never withdrawn.
 
+The joined build binds the assertion files of all three blocks, as their own
+top-level builds do, so the parser's and the stage's PHV outputs must hold
+under backpressure here too. On both paths the testbench also checks that a
+PHV offered at the deparser's PHV input stays valid and unchanged until it is
+taken.
+
 Route graph
 ~~~~~~~~~~~
 

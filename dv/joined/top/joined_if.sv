@@ -26,6 +26,7 @@ interface joined_if (
   // Deparser PHV input
   logic          dp_valid;
   logic          dp_ready;
+  logic [1867:0] dp_word;
 
   // Stage APB
   logic          psel;

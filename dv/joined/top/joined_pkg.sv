@@ -746,8 +746,22 @@ package joined_pkg;
 
     // Watch the blocks for progress and for outputs in reset
     task monitor();
+      bit          phv_waiting;
+      bit [1867:0] phv_word;
       forever begin
         @(negedge jif.clk);
+
+        // Check the PHV offered to the deparser on either path until it is taken
+        if (jif.rst_n === 1'b1 && phv_waiting &&
+            (link.dp_valid !== 1'b1 || link.dp_word !== phv_word))
+          tally(1'b0, $sformatf(
+                "deparser PHV %s before it was taken (%s path)",
+                (link.dp_valid !== 1'b1) ? "withdrawn" : "changed",
+                path
+                ));
+        phv_waiting = jif.rst_n === 1'b1 && link.dp_valid === 1'b1 && link.dp_ready !== 1'b1;
+        phv_word = link.dp_word;
+
         if (jif.rst_n !== 1'b1) begin
           if (jif.s_tready !== 1'b0 || jif.m_tvalid !== 1'b0 || jif.phv_valid !== 1'b0 ||
               jif.pready !== 1'b0) begin

@@ -32,6 +32,9 @@ module tb_joined;
   assign dp_phv_offset = link.stage_path ? link.out_offset : dp_bus.phv_offset;
   assign dp_phv_l4_csum = link.stage_path ? link.out_l4_csum : dp_bus.phv_l4_csum;
   assign dp_phv_l4_sum = link.stage_path ? link.out_l4_sum : dp_bus.phv_l4_sum;
+  assign link.dp_word = {
+    dp_phv_data, dp_phv_bitmap, dp_phv_prog, dp_phv_offset, dp_phv_l4_csum, dp_phv_l4_sum
+  };
 
   gdp_parser_top parser (
       .i_clk        (clk),
