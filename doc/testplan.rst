@@ -450,11 +450,12 @@ harness (a 64-bit ``k & (k + 1)`` over a byte-enable mask).
      - ``gdp_hdr_xbar`` sends one beat for H of 0 to 64 and ``ceil(H/64)`` above,
        with ``first`` on the first beat only, ``last`` on the last beat only
        and the head's control on every beat. A head is taken only with its
-       last beat and never without a head, and a waiting beat is held
+       last beat and never without a head, and a waiting beat is held with
+       its data
      - abc pdr
      - unbounded
-     - The gathered data is not checked. The map fields other than
-       ``hdr_len`` are free
+     - The gathered data is not checked against the PHV. The map fields
+       other than ``hdr_len`` are free
    * - ``apb_commit``
      - ``gdp_apb_regs`` raises ``o_pready`` by the third access cycle. It
        writes the table only in the second cycle of a COMMIT with
@@ -626,8 +627,8 @@ In simulation the merger twin checks one header byte and one payload byte of
 each followed packet against the bytes recorded at their input handshakes,
 where the proof checks every lane against the marked bytes.
 
-The last run of ``make formal BLOCK=deparser JOBS=2`` (on 8 cores shared with
-other runs) gave the results below, about 2.6 minutes in all.
+The last run of ``make formal BLOCK=deparser JOBS=1`` (on 8 cores shared with
+other runs) gave the results below, about 6.8 minutes in all.
 
 .. list-table::
    :header-rows: 1
@@ -638,49 +639,49 @@ other runs) gave the results below, about 2.6 minutes in all.
      - Time (s)
    * - ``fifo_full``
      - PASS
-     - 1.1
+     - 0.7
    * - ``fifo_odd``
      - PASS
-     - 10.1
+     - 7.4
    * - ``fifo_cover``
      - PASS
-     - 0.8
+     - 0.5
    * - ``xbar_beats``
      - PASS
-     - 17.1
+     - 143.6
    * - ``xbar_cover``
      - PASS
-     - 13.4
+     - 31.5
    * - ``apb_commit``
      - PASS
-     - 26.4
+     - 21.3
    * - ``apb_cover``
      - PASS
-     - 18.1
+     - 12.9
    * - ``apb_write``
      - PASS
-     - 72.9
+     - 56.1
    * - ``table_bank``
      - PASS
-     - 16.8
+     - 7.8
    * - ``table_cover``
      - PASS
-     - 4.1
+     - 2.5
    * - ``merger_count``
      - PASS
-     - 11.2
+     - 9.7
    * - ``merger_data``
      - PASS
-     - 78.9
+     - 79.5
    * - ``merger_prog_lemmas``
      - PASS
-     - 12.5
+     - 8.1
    * - ``merger_progress``
      - PASS
-     - 10.0
+     - 9.4
    * - ``merger_cover``
      - PASS
-     - 19.4
+     - 18.2
 
 Choices made where the specification is open
 --------------------------------------------

@@ -78,7 +78,8 @@ module gdp_hdr_xbar_formal
       a_beat_ctrl : assert (!watched_beat || o_beat.ctrl == o_watch_ctrl);
       a_beat_held :
       assert (!o_beat_wait || (o_beat_valid && o_beat.first == o_wait_beat.first
-          && o_beat.last == o_wait_beat.last && o_beat.ctrl == o_wait_beat.ctrl));
+          && o_beat.last == o_wait_beat.last && o_beat.ctrl == o_wait_beat.ctrl
+          && o_beat.data == o_wait_beat.data));
     end
   end
 

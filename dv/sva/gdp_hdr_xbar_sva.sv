@@ -52,7 +52,8 @@ module gdp_hdr_xbar_sva
   a_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_beat_wait |-> i_beat_valid && i_beat.first == o_wait_beat.first
-          && i_beat.last == o_wait_beat.last && i_beat.ctrl == o_wait_beat.ctrl);
+          && i_beat.last == o_wait_beat.last && i_beat.ctrl == o_wait_beat.ctrl
+          && i_beat.data == o_wait_beat.data);
 
 endmodule
 
