@@ -705,7 +705,11 @@ Joined tests
    * - ``full_rate_stage``
      - Stage
      - Wire pacing through a 48-beat buffer. Up to 46 beats wait in it,
-       against 37 on the model path, because the stage adds 9 cycles
+       against 37 on the model path, because the stage adds 9 cycles. With
+       ``@burst``, 16 minimum-size frames run right ahead of each of two
+       9,216-byte frames through a 64-beat buffer, and ``+PEAK=48`` fails
+       the run if more than the 48 beats that the parser's specification
+       gives for the stage path are ever held (46 were seen)
    * - ``route``
      - Stage
      - 27 packets (17 hits, 6 misses, 4 bypasses) on seeds 1 and 2, with

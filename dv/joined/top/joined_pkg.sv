@@ -1097,6 +1097,7 @@ package joined_pkg;
           run_cases();
         end
         "full_rate", "full_rate_stage": begin
+          int unsigned peak;
           set_rates(BUFFER_MIN, 0, 0, 0, 0, 40, 0, 100);
           mac.wire_pacing = 1'b1;
           void'($value$plusargs("BUFFER=%d", buffer.depth));
@@ -1111,6 +1112,12 @@ package joined_pkg;
                 buffer.depth,
                 buffer.full_waits
                 ));
+
+          // Compare the peak with the buffer size that should suffice, given a deeper buffer
+          if ($value$plusargs("PEAK=%d", peak)) begin
+            tally(buffer.most <= peak, $sformatf(
+                  "buffer held up to %0d beats at wire pacing, more than %0d", buffer.most, peak));
+          end
         end
         "monte_carlo": begin
           set_rates(BUFFER_MIN, 0, 20, 0, 5, 40, 0, 70);
