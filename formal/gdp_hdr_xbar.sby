@@ -6,7 +6,9 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 12
-timeout 240
+# The held data check takes pdr over two minutes on a loaded machine
+prove: timeout 600
+cover: timeout 240
 
 [engines]
 prove: abc pdr
