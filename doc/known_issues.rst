@@ -99,3 +99,10 @@ reading or by the gate-level checks. The first two are release checks.
        netlist whose reset gate on one of them was lost would pass the
        deparser's gate-level checks. The parser's and the stage's reset
        benches do check it
+   * - No reset in joined traffic
+     - Reset comes once, before traffic, in every joined run
+       (``make test BLOCK=joined``)
+     - The joined testbench does not flush its queues of packets in flight
+       on a reset, so it cannot run one mid-traffic. Each block's own tests
+       reset it in traffic, but a parser that offers a leftover beat in the
+       first cycle after a shared reset is never run against the deparser

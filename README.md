@@ -116,7 +116,7 @@ Features:
 | Input stalls at 100GbE wire pacing, 64 to 9,216 bytes | none | none in 238 frames at the top, and none for every length from 64 to 300 bytes and 9,216 bytes at the ingress | `make test` (`parser/top/wire_pace`, `parser/unit/ingress`) |
 | Single-beat burst | one every two cycles | six in consecutive cycles while the buffers fill, then one every two cycles | `make test` (`parser/top/burst`) |
 | Parser tests | pass | 54 runs (45 top-level, 9 unit) | `make test BLOCK=parser` |
-| Joined tests, parser, stage and deparser | pass | 16 runs pass (5 of them with the testbench's stage model), and the 32-beat full-rate run with that model fails as listed | `make test BLOCK=joined` |
+| Joined tests, parser, stage and deparser | pass | 17 runs pass (5 of them with the testbench's stage model), and the 32-beat full-rate run with that model fails only by the input stalls listed | `make test BLOCK=joined` |
 | Cell area | under 45,000 um2 | 58,856 um2, misses after two attempts | `make synth BLOCK=parser` |
 | Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,084 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,417 ps register to register | `make synth BLOCK=parser` |
 | Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,601 ps arrival, 1,417 ps slack | `make synth BLOCK=parser` |
