@@ -236,6 +236,27 @@ package ma_tb_pkg;
         a.l4_csum == b.l4_csum && a.l4_sum == b.l4_sum && a.error == b.error;
   endfunction
 
+  typedef bit [11:0] addr_list_t[$];
+
+  // Staging registers that a row READBACK loads
+  function automatic addr_list_t row_staging_regs();
+    addr_list_t regs;
+    for (int r = 0; r < 6; r++) regs.push_back(MA_ROW_KEY0 + 12'(4 * r));
+    return regs;
+  endfunction
+
+  // Staging registers that an action READBACK loads
+  function automatic addr_list_t act_staging_regs();
+    addr_list_t regs;
+    for (int r = 0; r < 8; r++) regs.push_back(MA_ACT_OP0 + 12'(4 * r));
+    for (int r = 0; r < 3; r++) begin
+      regs.push_back(MA_ACT_META + 12'(4 * r));
+      regs.push_back(MA_ACT_SALU0_CTRL + 12'(4 * r));
+      regs.push_back(MA_ACT_SALU0_CTRL + 12'(16 + 4 * r));
+    end
+    return regs;
+  endfunction
+
   // Action word in register form
   typedef struct {
     bit [31:0] op[4];
@@ -782,15 +803,8 @@ package ma_tb_pkg;
     // Staging registers a READBACK or a write leaves known or not
     function void staging_effects(bit [11:0] a, bit [31:0] data, bit [3:0] strb);
       bit shadow = !model.active_bank();
-      bit [11:0] row_regs[$];
-      bit [11:0] act_regs[$];
-      for (int r = 0; r < 6; r++) row_regs.push_back(MA_ROW_KEY0 + 12'(4 * r));
-      for (int r = 0; r < 8; r++) act_regs.push_back(MA_ACT_OP0 + 12'(4 * r));
-      for (int r = 0; r < 3; r++) begin
-        act_regs.push_back(MA_ACT_META + 12'(4 * r));
-        act_regs.push_back(MA_ACT_SALU0_CTRL + 12'(4 * r));
-        act_regs.push_back(MA_ACT_SALU0_CTRL + 12'(16 + 4 * r));
-      end
+      addr_list_t row_regs = row_staging_regs();
+      addr_list_t act_regs = act_staging_regs();
       if (strb == 4'hF && stage_unknown.exists(a)) stage_unknown.delete(a);
 
       // A COMMIT of staging the bench does not know leaves a row or word it does not know

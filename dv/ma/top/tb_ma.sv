@@ -725,20 +725,17 @@ module tb_ma;
     int row = urange(0, 255);
     int number = urange(0, 15);
     bit [31:0] value;
+    addr_list_t row_regs = row_staging_regs();
+    addr_list_t act_regs = act_staging_regs();
     for (int n = 0; n < 256 && !bench.row_written[way][row]; n++) row = (row + 1) % 256;
     for (int n = 0; n < 16 && !bench.act_written[shadow][number]; n++) number = (number + 1) % 16;
     if (bench.row_written[way][row]) begin
       bench.write(MA_ROW_CMD, {15'd0, 1'b1, 7'd0, way, 8'(row)});
-      for (int r = 0; r < 6; r++) bench.read(MA_ROW_KEY0 + 12'(4 * r), value);
+      foreach (row_regs[r]) bench.read(row_regs[r], value);
     end
     if (bench.act_written[shadow][number] && shadow == !model.active_bank()) begin
       bench.write(MA_ACT_CMD, {15'd0, 1'b1, 12'd0, 4'(number)});
-      for (int r = 0; r < 8; r++) bench.read(MA_ACT_OP0 + 12'(4 * r), value);
-      for (int r = 0; r < 3; r++) begin
-        bench.read(MA_ACT_META + 12'(4 * r), value);
-        bench.read(MA_ACT_SALU0_CTRL + 12'(4 * r), value);
-        bench.read(MA_ACT_SALU0_CTRL + 12'(16 + 4 * r), value);
-      end
+      foreach (act_regs[r]) bench.read(act_regs[r], value);
     end
   endtask
 
@@ -2116,15 +2113,9 @@ module tb_ma;
 
   // READBACK every action word of both banks, swapping twice, and compare with the model
   task automatic check_action_words(string when);
-    bit [11:0] regs[$];
+    addr_list_t regs = act_staging_regs();
     int unsigned known = 0;
     int unsigned differ = 0;
-    for (int r = 0; r < 8; r++) regs.push_back(MA_ACT_OP0 + 12'(4 * r));
-    for (int r = 0; r < 3; r++) begin
-      regs.push_back(MA_ACT_META + 12'(4 * r));
-      regs.push_back(MA_ACT_SALU0_CTRL + 12'(4 * r));
-      regs.push_back(MA_ACT_SALU0_CTRL + 12'(16 + 4 * r));
-    end
     for (int side = 0; side < 2; side++) begin
       bit shadow = !model.active_bank();
       for (int n = 0; n < 16; n++) begin
