@@ -112,15 +112,12 @@ plan.
      - ``make synth`` area by unit (37,454 um2 in all, against 41,252 um2
        before the gates), and every top-level test in ``make test`` runs
        through the gates. ``make pnr`` times the gate enables on their own
-       after clock tree synthesis, at both corners. After routing they have
-       848.3 ps of setup slack at WC and 319.1 ps of hold slack at BC in
-       ``gdp_pkt_pipe`` (``make pnr UNIT=gdp_pkt_pipe``), and 461.1,
-       1,183.7, 868.7 and 830.6 ps of setup slack at WC in the framer,
-       merger, decoder and updater (``make pnr UNIT=<unit>``). The crossbar has no routed layout, and after its global
-       routing ``make pnr-sta PNR_STAGE=grt`` gives its gate enables
-       1,351.7 ps of setup slack at WC and 247.3 ps of hold slack at BC, with
-       estimated wires. Results under Layout in Gerlach-DPRS design gives
-       every run
+       after clock tree synthesis, at both corners. After routing their worst
+       setup slack is 1,759.8, 1,128.7, 868.7 and 818.6 ps in the framer,
+       merger, decoder and updater (``make pnr UNIT=<unit>
+       UNIT_SIZE=<size>``). The packet pipeline and the crossbar have no
+       routed layout against the current constraints. Results under Layout
+       in Gerlach-DPRS design gives every run
    * - DR-11
      - Area rows left out the slot state carried to the head and the program
        capture register
