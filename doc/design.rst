@@ -371,15 +371,13 @@ routed wires. ``syn/pnr/gdp_field_updater.mk`` repairs its hold to 30 ps,
 and the second run met.
 
 Two units have no routed layout against the current SDC. The packet
-pipeline's last layout met every net routed, no DRC violation, 50.0 ps of
-setup slack at WC and 2.4 ps of hold slack at BC under the earlier SDC, which
-gave no unit boundary or block port a real hold check, and it did not judge
-WC hold or BC setup. Its detailed routing took 3.5 hours at up to 18.7 GB,
-described below. The crossbar has timing after global routing only, at
-``lanes4`` and 25 % utilization under the earlier SDC and without the clock
-uncertainty (``make pnr-sta UNIT=gdp_hdr_xbar UNIT_SIZE=lanes4
-PNR_STAGE=grt``): 121.0 ps of setup slack at WC and 37.3 ps of hold slack at
-BC.
+pipeline misses after two runs of ``make pnr UNIT=gdp_pkt_pipe``, both of
+which ended in global routing, as Detailed routing below describes. The
+crossbar has timing after global routing only, at ``lanes4`` and 25 %
+utilization, taken with ``make pnr-sta UNIT=gdp_hdr_xbar UNIT_SIZE=lanes4
+PNR_STAGE=grt`` under an earlier ``syn/pnr/constraint.sdc`` without the clock
+uncertainty: 121.0 ps of setup slack at WC and 37.3 ps of hold slack at BC.
+It has not been timed against the current SDC.
 
 The crossbar's layout parameter (``GATHER_LANES``) and the width names were
 proved equal to the RTL before them by Yosys equivalence checks
@@ -389,16 +387,52 @@ runs, with 27,390 of 27,390 and 115,151 of 115,151 cells proven.
 Detailed routing
 ~~~~~~~~~~~~~~~~
 
-In ``make pnr UNIT=gdp_pkt_pipe`` the packet pipeline routes globally without
-overflow and then leaves thousands of violations after the first pass of
-detailed routing. It left
-21,776 at 45 % utilization and a placement density of 0.55, and 20,267 at 35 %
-and 0.45, about 70 % of them on M2 and most of those end-of-line keep-out.
-Spreading the cells by a third changed the count by 7 %, so placement density
-is not the cause. The run at 35 % and 0.45 was left to go on, and it
-converged after nine passes (20,267, 4,193, 3,994, 150, 17, 4, 4, 1, 1 and
-none) in 3.5 hours at up to 18.7 GB. It passes ``make pnr`` with no change to
-the unit, so the earlier runs were only stopped too early.
+Against the current SDC the packet pipeline does not route globally. About
+2,000 of its inputs come from the block's PHV port, which may change 130 ps
+after the edge, and go into ``phv_r[1]`` with no logic in between, while the
+SDC gives the unit's tree 480 ps at WC. Its tap outputs carry the same hold
+requirement towards the units that capture them. Clock tree synthesis
+therefore adds a chain of hold buffers to each of these paths, and the
+buffers gather near the ports at the die edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 16 36
+
+   * - Run of ``make pnr UNIT=gdp_pkt_pipe``
+     - Hold buffers
+     - Cells after CTS
+     - Setup WC after CTS (ps)
+     - Global routing
+   * - 35 % utilization, density 0.45, die 145.6 um
+     - 22,321
+     - 77,628
+     - 0.3
+     - 35,359 overflow after 30 extra iterations, failed
+   * - 22 % utilization, density 0.40, die 182 um
+     - 32,712
+     - 91,515
+     - -75.8 (``o_head_phv[1123]``, 5,019 endpoints)
+     - 59,822 overflow after 5 extra iterations and 57,480 after 20, not
+       run to its end
+
+In both runs every congested region lies within 20 um of the die edge, while
+the first run used 49 % of the routing resources of the whole die. The larger die spread the buffers no
+further from the edge, took more of them, and put the tap outputs too far from
+their flops for their setup budget. ``syn/pnr/gdp_pkt_pipe.mk`` keeps the
+settings of the first run. Hold buffers that sit away from the ports, or a
+hold requirement at the block's PHV port that is closer to its clock tree,
+would be the next things to try, and no run has tried either.
+
+Under the earlier SDC, which gave no block port a real hold check, the
+packet pipeline routed globally without overflow at 35 % and 0.45 and then
+left thousands of violations after the first pass of detailed routing. It
+left 21,776 at 45 % utilization and a placement density of 0.55, and 20,267 at
+35 % and 0.45, about 70 % of them on M2 and most of those end-of-line
+keep-out. Spreading the cells by a third changed the count by 7 %, so
+placement density was not the cause. The run at 35 % and 0.45 converged after
+nine passes (20,267, 4,193, 3,994, 150, 17, 4, 4, 1, 1 and none) in 3.5 hours
+at up to 18.7 GB.
 
 The other units converge the same way. In their runs above, their
 violations after each pass were:
@@ -426,9 +460,9 @@ violations after each pass were:
      - 20,046, 6,583, 6,422, 457, 42, 24, 23, 23, none
      - 73 min, 13.6 GB
 
-``make pnr-drc-bins`` binned the violations of the packet pipeline's second
-pass by the cell master under each one and by its distance from the die edge
-and the nearest port:
+``make pnr-drc-bins`` binned the violations of the second pass of the packet
+pipeline's run under the earlier SDC by the cell master under each one and by
+its distance from the die edge and the nearest port:
 
 .. list-table::
    :header-rows: 1
@@ -485,8 +519,8 @@ of each 12 um square of the die and about 3,000 pins in each, and
 ``AO32x1`` makes up 8,515 of its about 30,000 cells. It was stopped in global
 routing, and a run at ``lanes1`` in synthesis, to leave the memory to the
 packet pipeline's detailed routing. No violation report of the crossbar has
-been binned, so whether it converges like the packet pipeline, and why it
-does not route, is still open.
+been binned, so whether it converges as the packet pipeline did under the
+earlier SDC, and why it does not route, is still open.
 
 Timing again
 ~~~~~~~~~~~~

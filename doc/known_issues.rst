@@ -22,16 +22,15 @@ reading or by the gate-level checks. The first two are release checks.
        15 GB and over an hour for its first pass, and the machine's layout
        time went to the other six units first. Layout in the design gives the
        attempts
-   * - Packet pipeline not laid out against the current constraints
-     - Last layout met 50.0 ps of setup at WC and 2.4 ps of hold at BC under
-       the earlier SDC, without WC hold or BC setup judged
-       (``make pnr UNIT=gdp_pkt_pipe``)
-     - Its detailed routing took 3.5 hours at up to 18.7 GB, so it cannot
-       run beside another layout, and the other units ran first. About 2,000
-       of its inputs come from the block's PHV port, which may change 130 ps
-       after the edge while the SDC gives its tree 480 ps at WC, so the WC
-       hold check will add many hold buffers to a unit whose routing was
-       already the slowest
+   * - Packet pipeline misses its layout after two runs
+     - Global routing ends with 35,359 overflow at 35 % utilization, and at
+       22 % it still had 57,480 after 20 extra iterations and missed setup at
+       WC by 75.8 ps after CTS (``make pnr UNIT=gdp_pkt_pipe``)
+     - The PHV inputs and tap outputs take 22,321 to 32,712 hold buffers,
+       because the block's PHV port may change 130 ps after the edge while
+       the unit's tree is 480 ps at WC, and every congested region lies
+       within 20 um of the die edge. Detailed routing under Layout in the
+       design gives both runs
    * - Hold buffers from the WC hold check
      - 616 to 3,486 hold buffers a unit, and 1.1 to 2.2 times the cells after
        synthesis (``make pnr UNIT=<unit>``)

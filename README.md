@@ -56,8 +56,8 @@ Features:
 
 Release 1.0 of the deparser reads 0x4744_0100 in its ID register (block code
 0x4744, version 1.0). One release check of `make pnr` is not met for it: the
-crossbar has no routed layout, and the packet pipeline has none against the
-current constraints.
+crossbar has no routed layout, and the packet pipeline misses in global
+routing after two runs, because of the hold buffers on its ports.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -71,7 +71,7 @@ current constraints.
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage BLOCK=deparser` |
 | Proofs and covers | pass, each with its depth | 15 of 15: 8 proofs unbounded, `merger_data` bounded at depth 7, and 6 covers (depths 8 to 14, and 69 for `apb_write`) | `make formal BLOCK=deparser` |
 | Planted faults | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants BLOCK=deparser` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | framer, merger, decoder, tables and updater (`ip4sums0`) met at both corners (worst 16.9 ps setup at WC, 7.5 ps hold at BC); packet pipeline met only under the earlier constraints; crossbar not routed | `make pnr UNIT=<unit> UNIT_SIZE=<size>` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | framer, merger, decoder, tables and updater (`ip4sums0`) met at both corners (worst 16.9 ps setup at WC, 7.5 ps hold at BC); packet pipeline misses after two runs (35,359 global routing overflow at the die edge, 22,321 hold buffers); crossbar not routed | `make pnr UNIT=<unit> UNIT_SIZE=<size>` |
 | Gate-level checks | pass | reset and traffic parts, and the top-level part (smoke and known-answer tests, seed 1), pass on the current netlist | `make gls` |
 
 Timing before placement uses ideal clocks, no wires and no reset paths. Area
