@@ -413,11 +413,10 @@ buffers gather near the ports at the die edge.
      - 32,712
      - 91,515
      - -75.8 (``o_head_phv[1123]``, 5,019 endpoints)
-     - 59,822 overflow after 5 extra iterations and 57,480 after 20, not
-       run to its end
+     - 60,903 overflow after 30 extra iterations, failed
 
 In both runs every congested region lies within 20 um of the die edge, while
-the first run used 49 % of the routing resources of the whole die. The larger die spread the buffers no
+the runs used 49 % and 43 % of the routing resources of the whole die. The larger die spread the buffers no
 further from the edge, took more of them, and put the tap outputs too far from
 their flops for their setup budget. ``syn/pnr/gdp_pkt_pipe.mk`` keeps the
 settings of the first run. Hold buffers that sit away from the ports, or a

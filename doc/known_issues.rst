@@ -23,9 +23,9 @@ reading or by the gate-level checks. The first two are release checks.
        time went to the other six units first. Layout in the design gives the
        attempts
    * - Packet pipeline misses its layout after two runs
-     - Global routing ends with 35,359 overflow at 35 % utilization, and at
-       22 % it still had 57,480 after 20 extra iterations and missed setup at
-       WC by 75.8 ps after CTS (``make pnr UNIT=gdp_pkt_pipe``)
+     - Global routing ends with 35,359 overflow at 35 % utilization, and
+       with 60,903 at 22 %, which also missed setup at WC by 75.8 ps after
+       CTS (``make pnr UNIT=gdp_pkt_pipe``)
      - The PHV inputs and tap outputs take 22,321 to 32,712 hold buffers,
        because the block's PHV port may change 130 ps after the edge while
        the unit's tree is 480 ps at WC, and every congested region lies
