@@ -254,7 +254,7 @@ first, with the C++ objects cached by ccache in `build/ccache`.
 
 | Run of `.ci/run` | Conditions | Time | Result |
 |---|---|---|---|
-| Fresh clone, empty HOME, cold compiler cache, with the extended tests | 8 cores, beside a global routing on one to two threads | 1,913 s: lint and elab 25 s, tests with the proofs beside them 903 s, planted faults 968 s | passed: lint and elab of the three blocks, 159 test runs and the one listed expected failure (29 deparser, 54 parser, 59 stage, 17 joined), the coverage figures of the three blocks, 33 proofs, and 90 planted faults (88 killed, 2 waived) |
+| Fresh clone, empty HOME, cold compiler cache, with the extended tests | 8 cores, no other job | 1,911 s: lint and elab 27 s, tests with the proofs beside them 1,016 s, planted faults 852 s | passed: lint and elab of the three blocks, 159 test runs and the one listed expected failure (29 deparser, 54 parser, 59 stage, 17 joined), the coverage figures of the three blocks, 33 proofs, and 90 planted faults (88 killed, 2 waived) |
 | Fresh clone, empty HOME, cold compiler cache | 8 cores, no other job, tools already installed | 784 s: lint and elab 10 s, tests with the proofs beside them 381 s, planted faults 386 s | passed: lint and elab of the three blocks, 157 test runs and the one listed expected failure (29 deparser, 54 parser, 58 stage, 17 joined), the coverage figures of the three blocks, 33 proofs, and 90 planted faults (88 killed, 2 waived) |
 | Fresh clone, empty HOME, cold compiler cache, documents changed since the 784 s run | 2 cores (pinned with `taskset`), beside a layout on six threads and testbench builds | 4,241 s: lint and elab 66 s, tests with the proofs beside them 1,781 s, planted faults 2,374 s | passed, with the same figures as the 784 s run |
 | Fresh clone, empty HOME, cold compiler cache | 8 cores, beside a detailed routing on two threads and a synthesis on one | 862 s: lint and elab 12 s, tests with the proofs beside them 350 s, planted faults 495 s | passed: lint and elab of the three blocks, 155 test runs and the one listed expected failure (29 deparser, 52 parser, 58 stage, 17 joined), on the test list before the two `parser/top/cmd_stall` runs, the coverage figures of the three blocks, 33 proofs, and 90 planted faults (88 killed, 2 waived) |
