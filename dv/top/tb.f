@@ -1,14 +1,5 @@
 -f rtl/gdp.f
-dv/sva/gdp_fifo_track.sv
-dv/sva/gdp_fifo_sva.sv
-dv/sva/gdp_hdr_xbar_track.sv
-dv/sva/gdp_hdr_xbar_sva.sv
-dv/sva/gdp_apb_regs_track.sv
-dv/sva/gdp_apb_regs_sva.sv
-dv/sva/gdp_prog_table_track.sv
-dv/sva/gdp_prog_table_sva.sv
-dv/sva/gdp_merger_framer_track.sv
-dv/sva/gdp_merger_framer_sva.sv
+-f dv/sva/sva.f
 dv/top/gdp_tb_types_pkg.sv
 dv/top/gdp_tb_ma_pkg.sv
 dv/top/gdp_tb_pkg.sv

@@ -19,29 +19,9 @@ rtl/gdp_ma_salu.sv
 rtl/gdp_ma_action.sv
 rtl/gdp_ma_out.sv
 rtl/gdp_ma_top.sv
-dv/sva/gdp_fifo_track.sv
-dv/sva/gdp_fifo_sva.sv
-dv/sva/gdp_hdr_xbar_track.sv
-dv/sva/gdp_hdr_xbar_sva.sv
-dv/sva/gdp_apb_regs_track.sv
-dv/sva/gdp_apb_regs_sva.sv
-dv/sva/gdp_prog_table_track.sv
-dv/sva/gdp_prog_table_sva.sv
-dv/sva/gdp_merger_framer_track.sv
-dv/sva/gdp_merger_framer_sva.sv
-dv/parser/sva/gdp_prs_out_track.sv
-dv/parser/sva/gdp_prs_out_sva.sv
-dv/parser/sva/gdp_prs_ingress_track.sv
-dv/parser/sva/gdp_prs_ingress_sva.sv
-dv/parser/sva/gdp_prs_apb_regs_sva.sv
-dv/parser/sva/gdp_prs_drain_track.sv
-dv/parser/sva/gdp_prs_drain_sva.sv
-dv/ma/sva/gdp_ma_salu_track.sv
-dv/ma/sva/gdp_ma_salu_sva.sv
-dv/ma/sva/gdp_ma_out_track.sv
-dv/ma/sva/gdp_ma_out_sva.sv
-dv/ma/sva/gdp_ma_ingress_track.sv
-dv/ma/sva/gdp_ma_ingress_sva.sv
+-f dv/sva/sva.f
+-f dv/parser/sva/sva.f
+-f dv/ma/sva/sva.f
 dv/top/gdp_tb_types_pkg.sv
 dv/top/gdp_tb_ma_pkg.sv
 dv/top/gdp_tb_pkg.sv

@@ -1,12 +1,6 @@
 +incdir+dv/parser/top
 -f rtl/gdp_parser.f
-dv/parser/sva/gdp_prs_out_track.sv
-dv/parser/sva/gdp_prs_out_sva.sv
-dv/parser/sva/gdp_prs_ingress_track.sv
-dv/parser/sva/gdp_prs_ingress_sva.sv
-dv/parser/sva/gdp_prs_apb_regs_sva.sv
-dv/parser/sva/gdp_prs_drain_track.sv
-dv/parser/sva/gdp_prs_drain_sva.sv
+-f dv/parser/sva/sva.f
 dv/parser/top/prs_model_pkg.sv
 dv/parser/top/prs_tb_pkg.sv
 dv/parser/top/tb_parser.sv
