@@ -237,6 +237,14 @@ Banks, registers and reset
        belong to the active bank again, then a RA_CMD refused while an
        access is busy
      - 1
+   * - ``swap_skid``
+     - A SWAP while the output buffer is full and the only PHVs left in the
+       stage wait in the input skid. DRAIN must be set for a skid PHV of the
+       shadow bank, older or younger than one of the active bank, and clear
+       when the skid holds only active-bank PHVs. Bank writes and action
+       COMMITs are refused until DRAIN clears, and every PHV must leave with
+       the mark of its handshake bank
+     - 1
    * - ``errors``
      - The error flag, a false gateway, an invalid action on a hit and as the
        default action, key words, operands and destinations of 96 and up,

@@ -1303,6 +1303,143 @@ module tb_ma;
     bench.check_counters();
   endtask
 
+  // SWAP with PHVs held in the input skid only, none of them in cycles 0 to 8
+  task automatic test_swap_skid();
+    bank_regs_t b = bank_plain(key_sel_word(KEY0, NONE, NONE, NONE));
+    act_regs_t act = act_nop();
+    ma_item items[4];
+    bit [31:0] marks[2];
+    bit [31:0] value;
+    bit first_bank;
+    bit error;
+    int start;
+    int push_want;
+
+    // Mark each bank's default action with its own constant
+    marks[0] = 32'hC0DE_5B00;
+    marks[1] = 32'hC0DE_5B01;
+    act.op[0] = op_word(OP_SET, 4'hF, OUT0, NONE, SRC_B_CONST);
+    act.op_const[0] = marks[!model.active_bank()];
+    b.default_action = 1;
+    bring_up_one(b, act);
+    act.op_const[0] = marks[!model.active_bank()];
+    bench.write_action(1, act);
+    bench.write_bank(b);
+    first_bank = model.active_bank();
+    $display("skid  [cycle %0d] bank %0d active, marks %08x and %08x", now_cycle, first_bank,
+             marks[0], marks[1]);
+
+    // Fill the output buffer with the output blocked
+    bench.ready.blocked = 1'b1;
+    bench.set_rates(0, 100);
+    items[0] = bench.source.send(plain_phv(), "buffered 0");
+    items[1] = bench.source.send(plain_phv(), "buffered 1");
+    start = now_cycle;
+    while ((items[1].push_cycle < 0 || bench.obuf != 2) && now_cycle - start < 100) bench.step(1);
+    bench.step(2);
+
+    // Check the pushes against the spec latency and the stall against the bench timing
+    tally(items[0].push_cycle == items[0].hs_cycle + IDLE_LATENCY - 1, $sformatf(
+          "%s handshake %0d pushed at %0d", items[0].label(), items[0].hs_cycle,
+          items[0].push_cycle));
+    push_want = items[1].hs_cycle + IDLE_LATENCY - 1;
+    if (push_want < items[0].push_cycle + 2) push_want = items[0].push_cycle + 2;
+    tally(items[1].push_cycle == push_want, $sformatf(
+          "%s handshake %0d pushed at %0d", items[1].label(), items[1].hs_cycle,
+          items[1].push_cycle));
+    tally(bench.obuf == 2 && bench.slots.size() == 0 && bench.waiting.size() == 0, $sformatf(
+          "bench timing has %0d in the output buffer, %0d slots, %0d waiting", bench.obuf,
+          bench.slots.size(), bench.waiting.size()));
+    $display("skid  [cycle %0d] output buffer full, handshakes %0d and %0d, pushed %0d and %0d",
+             now_cycle, items[0].hs_cycle, items[1].hs_cycle, items[0].push_cycle,
+             items[1].push_cycle);
+
+    // Send a third PHV, which waits in the skid behind the stall
+    items[2] = bench.source.send(plain_phv(), "skid 2");
+    start = now_cycle;
+    while (items[2].hs_cycle < 0 && now_cycle - start < 20) bench.step(1);
+    bench.step(2);
+    tally(items[2].hs_cycle >= 0 && bench.waiting.size() == 1 && bench.slots.size() == 0 &&
+          bench.obuf == 2, $sformatf("%s handshake %0d: %0d waiting, %0d slots, %0d buffered",
+          items[2].label(), items[2].hs_cycle, bench.waiting.size(), bench.slots.size(),
+          bench.obuf));
+    bench.status(value);
+    tally(value[ST_DRAIN] == 0 && value[ST_BANK] == first_bank, $sformatf(
+          "STATUS %08x with an active-bank PHV in the skid", value));
+    $display("skid  [cycle %0d] %s in the skid from handshake %0d, STATUS %08x", now_cycle,
+             items[2].label(), items[2].hs_cycle, value);
+
+    // Swap away from the skid PHV and expect bank writes refused
+    bench.swap();
+    bench.status(value);
+    tally(value[ST_DRAIN] == 1 && value[ST_BANK] != first_bank, $sformatf(
+          "STATUS %08x after a SWAP with one PHV in the skid", value));
+    bench.write_err(MA_GW_MASK, 32'h1, error);
+    tally(error == 1, "GW_MASK write taken with a shadow-bank PHV in the skid");
+    bench.write_err(MA_ACT_CMD, 32'd1, error);
+    tally(error == 1, "action COMMIT taken with a shadow-bank PHV in the skid");
+    tally(bench.waiting.size() == 1 && bench.slots.size() == 0, $sformatf(
+          "bench timing has %0d waiting and %0d slots during the refused writes",
+          bench.waiting.size(), bench.slots.size()));
+    $display("skid  [cycle %0d] SWAP to bank %0d, STATUS %08x, bank writes refused", now_cycle,
+             model.active_bank(), value);
+
+    // Send a fourth PHV on the new bank, so the skid holds both banks
+    items[3] = bench.source.send(plain_phv(), "skid 3");
+    start = now_cycle;
+    while (items[3].hs_cycle < 0 && now_cycle - start < 20) bench.step(1);
+    bench.step(2);
+    tally(items[3].hs_cycle >= 0 && bench.waiting.size() == 2 && bench.slots.size() == 0 &&
+          items[2].bank == first_bank && items[3].bank != first_bank, $sformatf(
+          "%s handshake %0d bank %0d: %0d waiting, %0d slots", items[3].label(),
+          items[3].hs_cycle, items[3].bank, bench.waiting.size(), bench.slots.size()));
+    bench.status(value);
+    tally(value[ST_DRAIN] == 1, $sformatf("STATUS %08x with both banks in the skid", value));
+    $display("skid  [cycle %0d] %s in the skid from handshake %0d, STATUS %08x", now_cycle,
+             items[3].label(), items[3].hs_cycle, value);
+
+    // Swap back, so the younger skid PHV belongs to the shadow bank
+    bench.swap();
+    bench.status(value);
+    tally(value[ST_DRAIN] == 1 && value[ST_BANK] == first_bank, $sformatf(
+          "STATUS %08x after swapping back with the younger skid PHV shadow", value));
+    bench.write_err(MA_GW_MASK, 32'h1, error);
+    tally(error == 1, "GW_MASK write taken with the younger skid PHV shadow");
+    $display("skid  [cycle %0d] SWAP back to bank %0d, STATUS %08x, GW_MASK refused", now_cycle,
+             model.active_bank(), value);
+
+    // Swap once more, so the older skid PHV belongs to the shadow bank
+    bench.swap();
+    bench.status(value);
+    tally(value[ST_DRAIN] == 1 && value[ST_BANK] != first_bank, $sformatf(
+          "STATUS %08x after the third SWAP with the older skid PHV shadow", value));
+    bench.write_err(MA_ACT_CMD, 32'd1, error);
+    tally(error == 1, "action COMMIT taken with the older skid PHV shadow");
+    $display("skid  [cycle %0d] SWAP to bank %0d, STATUS %08x, COMMIT refused", now_cycle,
+             model.active_bank(), value);
+
+    // Release the output and expect bank writes taken once DRAIN clears
+    bench.ready.blocked = 1'b0;
+    bench.wait_drain();
+    $display("skid  [cycle %0d] DRAIN clear", now_cycle);
+    bench.write_err(MA_GW_MASK, 32'h0, error);
+    tally(error == 0, "GW_MASK write refused after DRAIN cleared");
+    bench.write_err(MA_ACT_CMD, 32'd1, error);
+    tally(error == 0, "action COMMIT refused after DRAIN cleared");
+    wait_idle();
+
+    // Check each PHV carries the mark of its handshake bank
+    foreach (items[n]) begin
+      bit [31:0] mark = cont_get(items[n].seen.data, OUT0);
+      tally(items[n].out_cycle >= 0 && mark == marks[items[n].bank], $sformatf(
+            "%s handshake %0d bank %0d left at %0d with mark %08x", items[n].label(),
+            items[n].hs_cycle, items[n].bank, items[n].out_cycle, mark));
+      $display("skid  [cycle %0d] %s bank %0d left at %0d with mark %08x", now_cycle,
+               items[n].label(), items[n].bank, items[n].out_cycle, mark);
+    end
+    bench.check_counters();
+  endtask
+
   // Latency of isolated PHVs and of PHVs one and two cycles behind another (MR-5)
   task automatic test_latency();
     bank_regs_t b = bank_plain(key_sel_word(KEY0, NONE, NONE, NONE));
@@ -2288,6 +2425,7 @@ module tb_ma;
       "swap": test_swap();
       "swap_stall": test_swap_stall();
       "swap_drain": test_swap_drain();
+      "swap_skid": test_swap_skid();
       "forward_stall": test_forward_stall();
       "latency": test_latency();
       "throughput": test_throughput();
