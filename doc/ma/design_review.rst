@@ -73,8 +73,10 @@ are runs of ``make test``: ``ma/top/<test>`` from ``dv/ma/top/tests.txt`` and
      - The bank is sampled at the handshake and carried in the skid entry. The
        slot rhythm starts from the first PHV that finds the stage idle, so the
        latency is fixed from the handshake
-     - ``ma/top/swap_stall``, ``ma/top/latency`` (10 cycles alone, 11 and 10
-       for a PHV one and two cycles behind another)
+     - ``ma/top/swap_stall``, ``ma/top/swap_skid`` (PHVs held in the skid
+       across three SWAPs leave with their handshake bank's mark),
+       ``ma/top/latency`` (10 cycles alone, 11 and 10 for a PHV one and two
+       cycles behind another)
    * - MR-6
      - A register write in the first cycles after reset is overwritten by the
        clear sweep, and its write back meets the sweep on the one write port

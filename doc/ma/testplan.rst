@@ -238,12 +238,12 @@ Banks, registers and reset
        access is busy
      - 1
    * - ``swap_skid``
-     - A SWAP while the output buffer is full and the only PHVs left in the
-       stage wait in the input skid. DRAIN must be set for a skid PHV of the
-       shadow bank, older or younger than one of the active bank, and clear
-       when the skid holds only active-bank PHVs. Bank writes and action
-       COMMITs are refused until DRAIN clears, and every PHV must leave with
-       the mark of its handshake bank
+     - Three SWAPs while the output buffer is full, no PHV is in a slot and
+       the rest wait in the input skid. DRAIN must be clear when its one skid
+       PHV is of the active bank, and set for a skid PHV of the shadow bank,
+       older or younger than one of the active bank. A GW_MASK write and an
+       action COMMIT must be refused and change nothing until DRAIN clears,
+       and every PHV must leave with the mark of its handshake bank
      - 1
    * - ``errors``
      - The error flag, a false gateway, an invalid action on a hit and as the

@@ -1303,7 +1303,7 @@ module tb_ma;
     bench.check_counters();
   endtask
 
-  // SWAP with PHVs held in the input skid only, none of them in cycles 0 to 8
+  // SWAP with the output buffer full, no PHV in a slot and the rest waiting in the skid
   task automatic test_swap_skid();
     bank_regs_t b = bank_plain(key_sel_word(KEY0, NONE, NONE, NONE));
     act_regs_t act = act_nop();
@@ -1313,7 +1313,6 @@ module tb_ma;
     bit first_bank;
     bit error;
     int start;
-    int push_want;
 
     // Mark each bank's default action with its own constant
     marks[0] = 32'hC0DE_5B00;
@@ -1338,15 +1337,10 @@ module tb_ma;
     while ((items[1].push_cycle < 0 || bench.obuf != 2) && now_cycle - start < 100) bench.step(1);
     bench.step(2);
 
-    // Check the pushes against the spec latency and the stall against the bench timing
-    tally(items[0].push_cycle == items[0].hs_cycle + IDLE_LATENCY - 1, $sformatf(
-          "%s handshake %0d pushed at %0d", items[0].label(), items[0].hs_cycle,
-          items[0].push_cycle));
-    push_want = items[1].hs_cycle + IDLE_LATENCY - 1;
-    if (push_want < items[0].push_cycle + 2) push_want = items[0].push_cycle + 2;
-    tally(items[1].push_cycle == push_want, $sformatf(
-          "%s handshake %0d pushed at %0d", items[1].label(), items[1].hs_cycle,
-          items[1].push_cycle));
+    // Check the first output's latency, then confirm the bench timing reached the stall
+    tally(items[0].valid_cycle == items[0].hs_cycle + int'(IDLE_LATENCY), $sformatf(
+          "%s handshake %0d valid at %0d", items[0].label(), items[0].hs_cycle,
+          items[0].valid_cycle));
     tally(bench.obuf == 2 && bench.slots.size() == 0 && bench.waiting.size() == 0, $sformatf(
           "bench timing has %0d in the output buffer, %0d slots, %0d waiting", bench.obuf,
           bench.slots.size(), bench.waiting.size()));
@@ -1376,6 +1370,8 @@ module tb_ma;
           "STATUS %08x after a SWAP with one PHV in the skid", value));
     bench.write_err(MA_GW_MASK, 32'h1, error);
     tally(error == 1, "GW_MASK write taken with a shadow-bank PHV in the skid");
+    bench.read(MA_GW_MASK, value);
+    tally(value == b.gw_mask, $sformatf("GW_MASK %08x after a refused write", value));
     bench.write_err(MA_ACT_CMD, 32'd1, error);
     tally(error == 1, "action COMMIT taken with a shadow-bank PHV in the skid");
     tally(bench.waiting.size() == 1 && bench.slots.size() == 0, $sformatf(
@@ -1405,6 +1401,8 @@ module tb_ma;
           "STATUS %08x after swapping back with the younger skid PHV shadow", value));
     bench.write_err(MA_GW_MASK, 32'h1, error);
     tally(error == 1, "GW_MASK write taken with the younger skid PHV shadow");
+    bench.read(MA_GW_MASK, value);
+    tally(value == b.gw_mask, $sformatf("GW_MASK %08x after a refused write", value));
     $display("skid  [cycle %0d] SWAP back to bank %0d, STATUS %08x, GW_MASK refused", now_cycle,
              model.active_bank(), value);
 

@@ -174,14 +174,14 @@ Features:
 | Latency, PHV handshake to `o_phv_valid`, idle stage | fixed, at most 12 cycles | 10 cycles over 30 PHVs, and 11 and 10 for a PHV one and two cycles behind another | `make test` (`ma/top/latency`) |
 | Throughput, output always ready | one PHV every two cycles | 400 PHVs at 1.997 cycles each in, 2.000 out | `make test` (`ma/top/throughput`) |
 | Input stalls at 100GbE wire pacing with register accesses running | none | none in 600 frames of 64 bytes (34 accesses), 600 frames of 64 to 9,216 bytes (1,271 accesses) and 60 frames of 9,216 bytes (481 accesses) | `make test` (`ma/top/wire_pace`) |
-| Stage tests | pass | 59 runs (46 top-level, 13 unit) | `make test BLOCK=ma` |
+| Stage tests | pass | 60 runs (47 top-level, 13 unit) | `make test BLOCK=ma` |
 | Cell area, the RAM tiles included | under 24,000 um2 | 22,552 um2 | `make synth BLOCK=ma` |
 | Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,076 ps (an APB input into the action staging registers against its 40 % input budget), 1,513 ps register to register | `make synth BLOCK=ma` |
 | Paths from an input port to an output port | only the reset gating of the three handshakes | none other | `make synth BLOCK=ma` |
 | RTL lines and branches hit | 90 % each | 681 of 681 lines, 325 of 325 branches, 1 constant function and 1 unreachable default arm excluded | `make coverage BLOCK=ma` |
 | Cover points of the test plan | every bin hit | 35 of 35 points, every bin | `make coverage BLOCK=ma` |
 | Proofs and covers | pass, each with its depth | 7 of 7: `salu_slots` (k-induction depth 4), `salu_idle` (bounded, depth 14), `out_buffer` (k-induction depth 3), `ingress` (pdr, PHV data cut to a one-bit tag), and `salu_cover`, `out_cover` and `ingress_cover` (depths 14, 10 and 72) | `make formal BLOCK=ma` |
-| Planted faults | 30, at most 2 waived | 29 killed, 1 waived (M18) | `make mutants BLOCK=ma` |
+| Planted faults | 30, at most 2 waived | 31 rows: 30 killed, 1 waived (M18) | `make mutants BLOCK=ma` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | `gdp_ma_out` and `gdp_ma_salu` met at both corners (worst 11.0 ps setup at WC, 7.7 ps hold at BC), `gdp_ma_out` laid out under the earlier SDC and timed again against the current one, and the stateful ALUs' latest flop 53 ps later than the SDC assumes, as listed; `gdp_ma_match` misses by 3.1 ps of setup at WC after two runs; the other four units not laid out | `make pnr BLOCK=ma UNIT=<unit>`, `make pnr-sta BLOCK=ma UNIT=gdp_ma_out` |
 | Gate-level checks | pass | RAM wrappers 8,272 checks, reset from X 4,234 and traffic from X 112, with no unknown control output, on the current netlist; six known-answer tests on the netlist before the shared container map | `make gls BLOCK=ma` |
 
