@@ -1303,6 +1303,24 @@ module tb_ma;
     bench.check_counters();
   endtask
 
+  // Send one PHV and wait past its handshake
+  task automatic send_held(string label, output ma_item item);
+    int start = now_cycle;
+    item = bench.source.send(plain_phv(), label);
+    while (item.hs_cycle < 0 && now_cycle - start < 20) bench.step(1);
+    bench.step(2);
+  endtask
+
+  // Expect a GW_MASK write refused and the register unchanged
+  task automatic gw_mask_refused(bit [31:0] want, string when);
+    bit [31:0] value;
+    bit error;
+    bench.write_err(MA_GW_MASK, 32'h1, error);
+    tally(error == 1, {"GW_MASK write taken ", when});
+    bench.read(MA_GW_MASK, value);
+    tally(value == want, $sformatf("GW_MASK %08x after a refused write %s", value, when));
+  endtask
+
   // SWAP with the output buffer full, no PHV in a slot and the rest waiting in the skid
   task automatic test_swap_skid();
     bank_regs_t b = bank_plain(key_sel_word(KEY0, NONE, NONE, NONE));
@@ -1349,10 +1367,7 @@ module tb_ma;
              items[1].push_cycle);
 
     // Send a third PHV, which waits in the skid behind the stall
-    items[2] = bench.source.send(plain_phv(), "skid 2");
-    start = now_cycle;
-    while (items[2].hs_cycle < 0 && now_cycle - start < 20) bench.step(1);
-    bench.step(2);
+    send_held("skid 2", items[2]);
     tally(items[2].hs_cycle >= 0 && bench.waiting.size() == 1 && bench.slots.size() == 0 &&
           bench.obuf == 2, $sformatf("%s handshake %0d: %0d waiting, %0d slots, %0d buffered",
           items[2].label(), items[2].hs_cycle, bench.waiting.size(), bench.slots.size(),
@@ -1368,10 +1383,7 @@ module tb_ma;
     bench.status(value);
     tally(value[ST_DRAIN] == 1 && value[ST_BANK] != first_bank, $sformatf(
           "STATUS %08x after a SWAP with one PHV in the skid", value));
-    bench.write_err(MA_GW_MASK, 32'h1, error);
-    tally(error == 1, "GW_MASK write taken with a shadow-bank PHV in the skid");
-    bench.read(MA_GW_MASK, value);
-    tally(value == b.gw_mask, $sformatf("GW_MASK %08x after a refused write", value));
+    gw_mask_refused(b.gw_mask, "with a shadow-bank PHV in the skid");
     bench.write_err(MA_ACT_CMD, 32'd1, error);
     tally(error == 1, "action COMMIT taken with a shadow-bank PHV in the skid");
     tally(bench.waiting.size() == 1 && bench.slots.size() == 0, $sformatf(
@@ -1381,10 +1393,7 @@ module tb_ma;
              model.active_bank(), value);
 
     // Send a fourth PHV on the new bank, so the skid holds both banks
-    items[3] = bench.source.send(plain_phv(), "skid 3");
-    start = now_cycle;
-    while (items[3].hs_cycle < 0 && now_cycle - start < 20) bench.step(1);
-    bench.step(2);
+    send_held("skid 3", items[3]);
     tally(items[3].hs_cycle >= 0 && bench.waiting.size() == 2 && bench.slots.size() == 0 &&
           items[2].bank == first_bank && items[3].bank != first_bank, $sformatf(
           "%s handshake %0d bank %0d: %0d waiting, %0d slots", items[3].label(),
@@ -1399,10 +1408,7 @@ module tb_ma;
     bench.status(value);
     tally(value[ST_DRAIN] == 1 && value[ST_BANK] == first_bank, $sformatf(
           "STATUS %08x after swapping back with the younger skid PHV shadow", value));
-    bench.write_err(MA_GW_MASK, 32'h1, error);
-    tally(error == 1, "GW_MASK write taken with the younger skid PHV shadow");
-    bench.read(MA_GW_MASK, value);
-    tally(value == b.gw_mask, $sformatf("GW_MASK %08x after a refused write", value));
+    gw_mask_refused(b.gw_mask, "with the younger skid PHV shadow");
     $display("skid  [cycle %0d] SWAP back to bank %0d, STATUS %08x, GW_MASK refused", now_cycle,
              model.active_bank(), value);
 
