@@ -39,15 +39,17 @@ reading or by the gate-level checks. The first two are release checks.
        pessimistic there. Figures for each corner need an SDC for each, which
        the stock flow does not read. The block's area figure comes from
        ``make synth`` and has none of these buffers
-   * - CI over its 30-minute aim
+   * - CI over its 30-minute aim on some runs
      - 1,911 s on 8 cores with no other job, and 4,241 s on 2 cores pinned
        with ``taskset`` beside a layout (``.ci/run``)
      - The same machine ran the tree before the extended tests in 1,632 s on
        the same day, against 784 s on an earlier day, so about 280 s come
        from the extended tests (their test phase went from 766 s to
-       1,016 s) and the rest from the machine. The planted faults and the
-       testbench builds take most of the time and scale with the cores. Both
-       runs stay inside CI's limit of 120 minutes
+       1,016 s) and the rest from the machine. The latest run, with the
+       extended tests and one more test and planted fault, took 677 s on 8
+       cores with no other job. The planted faults and the testbench builds
+       take most of the time and scale with the cores. Every run stayed
+       inside CI's limit of 120 minutes
    * - ``merger_data`` is bounded
      - Depth 7 (``make formal``)
      - A k-induction at depth 2 with the ``merger_count`` lemmas did not

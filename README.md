@@ -254,6 +254,7 @@ first, with the C++ objects cached by ccache in `build/ccache`.
 
 | Run of `.ci/run` | Conditions | Time | Result |
 |---|---|---|---|
+| Fresh clone, empty HOME, cold compiler cache, with `ma/top/swap_skid` and the stage's planted fault M32 | 8 cores, no other job, tools already installed | 677 s: lint and elab 9 s, tests with the proofs beside them 321 s, planted faults 342 s | passed: lint and elab of the three blocks, 160 test runs and the one listed expected failure (29 deparser, 54 parser, 60 stage, 17 joined), the coverage figures of the three blocks, 33 proofs, and 91 planted faults (89 killed, 2 waived) |
 | Fresh clone, empty HOME, cold compiler cache, with the extended tests | 8 cores, no other job | 1,911 s: lint and elab 27 s, tests with the proofs beside them 1,016 s, planted faults 852 s | passed: lint and elab of the three blocks, 159 test runs and the one listed expected failure (29 deparser, 54 parser, 59 stage, 17 joined), the coverage figures of the three blocks, 33 proofs, and 90 planted faults (88 killed, 2 waived) |
 | Fresh clone, empty HOME, cold compiler cache | 8 cores, no other job, tools already installed | 784 s: lint and elab 10 s, tests with the proofs beside them 381 s, planted faults 386 s | passed: lint and elab of the three blocks, 157 test runs and the one listed expected failure (29 deparser, 54 parser, 58 stage, 17 joined), the coverage figures of the three blocks, 33 proofs, and 90 planted faults (88 killed, 2 waived) |
 | Fresh clone, empty HOME, cold compiler cache, documents changed since the 784 s run | 2 cores (pinned with `taskset`), beside a layout on six threads and testbench builds | 4,241 s: lint and elab 66 s, tests with the proofs beside them 1,781 s, planted faults 2,374 s | passed, with the same figures as the 784 s run |
