@@ -97,7 +97,7 @@ CCACHE_BASEDIR ?= $(CURDIR)
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 COV_BUILD := $(BUILD)/cov
 
-.PHONY: all lint elab test unit-bins top-bin parser-bins joined-top-bin coverage synth formal pnr pnr-sta gls \
+.PHONY: all lint elab test unit-bins top-bin parser-bins joined-top-bin coverage synth formal pnr pnr-unit pnr-sta gls \
 	pnr-drc-bins \
 	mutants clean $(addprefix lint-,deparser parser) $(addprefix elab-,deparser parser) \
 	$(addprefix test-,deparser parser ma joined) ma-bins ma-top-bin \
@@ -269,7 +269,13 @@ $(addprefix coverage-report-,deparser parser ma): coverage-report-%:
 	  $($*_COV)
 
 # Synthesize each block on asap7 with the stock flow, then time it before placement
-synth: $(addprefix synth-,$(BLOCKS))
+# Every block runs even when an earlier one fails, and the target fails if any did.
+synth:
+	@failed=""; \
+	for block in $(BLOCKS); do \
+	  $(MAKE) --no-print-directory synth-$$block || failed="$$failed $$block"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
 
 $(addprefix synth-,deparser parser ma): synth-%:
 	@mkdir -p $(BUILD)/synth-$*
@@ -300,14 +306,24 @@ $(addprefix formal-,deparser parser ma): formal-%:
 	@mkdir -p $(BUILD)
 	TMPDIR=/tmp $(PYTHON) formal/run_formal.py --block $* --build $(BUILD) --jobs $(JOBS)
 
-# Lay out one unit of the deparser, or of the stage with BLOCK=ma
-PNR_BLOCK := $(if $(filter all,$(BLOCK)),deparser,$(BLOCK))
-deparser_PNR_UNIT := gdp_valid_decoder
+# Layout runs of each block, as unit:size
+# Plain make pnr lays out every unit of every block in turn and fails if any run fails. Name
+# a unit with UNIT=<unit> to lay out that one alone, at its size below unless UNIT_SIZE says.
+deparser_PNR_RUNS := gdp_out_framer:full gdp_payload_merger:full gdp_valid_decoder:full \
+	gdp_pnr_tables:full gdp_field_updater:ip4sums0 gdp_pkt_pipe:full gdp_hdr_xbar:lanes4
+parser_PNR_RUNS := gdp_prs_out:full gdp_prs_apb_regs:full gdp_prs_csum:full \
+	gdp_prs_ingress:full gdp_prs_stage:full gdp_prs_tcam:full gdp_prs_extract:full
+ma_PNR_RUNS := gdp_ma_apb_regs:full gdp_ma_key:full gdp_ma_out:full gdp_ma_match:full \
+	gdp_ma_ingress:full gdp_ma_salu:full gdp_ma_action:full
 deparser_PNR_SDC := syn/pnr/constraint.sdc
-ma_PNR_UNIT := gdp_ma_out
+parser_PNR_SDC := syn/pnr/parser_constraint.sdc
 ma_PNR_SDC := syn/pnr/ma_constraint.sdc
-UNIT ?= $($(PNR_BLOCK)_PNR_UNIT)
-UNIT_SIZE ?= full
+ALL_PNR_RUNS := $(foreach block,deparser parser ma,$(addprefix $(block):,$($(block)_PNR_RUNS)))
+UNIT ?=
+PNR_RUN = $(strip $(foreach run,$(ALL_PNR_RUNS),$(if $(filter $(UNIT),$(word 2,$(subst :, ,$(run)))),$(run))))
+PNR_BLOCK = $(word 1,$(subst :, ,$(PNR_RUN)))
+UNIT_SIZE ?= $(word 3,$(subst :, ,$(PNR_RUN)))
+PNR_SELECTED = $(strip $(if $(UNIT),$(PNR_RUN),$(foreach block,$(BLOCKS),$(filter $(block):%,$(ALL_PNR_RUNS)))))
 PNR_BUILD ?= build-pnr
 PNR_CORES ?= 4
 PNR_WORK = $(CURDIR)/$(PNR_BUILD)/$(UNIT)
@@ -316,11 +332,28 @@ PNR_FLOW = TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) GDP_BLOCK=$(PNR_BLOCK) \
 	  UNIT=$(UNIT) UNIT_SIZE=$(UNIT_SIZE) NUM_CORES=$(PNR_CORES)
 PNR_NAMED = GDP_NAMED="$$($(PYTHON) syn/pnr_report.py --unit $(UNIT) --named-patterns)"
-PNR_KNOWN = $(if $($(PNR_BLOCK)_PNR_SDC),true,echo "no layout configuration for $(PNR_BLOCK)"; false)
+PNR_KNOWN = $(if $(PNR_RUN),true,echo "no layout run for unit '$(UNIT)'"; false)
 
 pnr:
+	@runs="$(PNR_SELECTED)"; failed=""; \
+	if [ -z "$$runs" ]; then echo "pnr: no layout run selected"; exit 1; fi; \
+	for run in $$runs; do \
+	  IFS=: read -r block unit size <<< "$$run"; \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit UNIT_SIZE=$$size || failed="$$failed $$unit"; \
+	done; \
+	echo "pnr: summary"; \
+	for run in $$runs; do \
+	  IFS=: read -r block unit size <<< "$$run"; \
+	  verdict=$$(tail -n 1 $(PNR_BUILD)/$$unit/pnr_report_$$size.log 2>/dev/null); \
+	  echo "pnr: $$block $$unit $$size: $${verdict:-no report}"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+# Lay out one unit at one size
+pnr-unit:
 	@$(PNR_KNOWN)
 	@mkdir -p $(PNR_WORK)
+	@rm -f $(PNR_WORK)/pnr_report_$(UNIT_SIZE).log
 	@echo "pnr: $(UNIT) of the $(PNR_BLOCK) at $(UNIT_SIZE) size in $(PNR_WORK)"
 	$(PNR_FLOW) finish
 	@echo "pnr: timing by corner"
@@ -328,7 +361,8 @@ pnr:
 	GDP_CORNERS_RPT=$(PNR_REPORTS)/6_corners.rpt GDP_PATHS_RPT=$(PNR_REPORTS)/6_corners_paths.rpt \
 	  $(PNR_NAMED) $(PNR_FLOW) GUI_TIMING=1 open_final < syn/pnr/corners.tcl \
 	  > $(PNR_WORK)/corners.log 2>&1
-	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) --size $(UNIT_SIZE)
+	set -o pipefail; $(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --unit $(UNIT) \
+	  --size $(UNIT_SIZE) | tee $(PNR_WORK)/pnr_report_$(UNIT_SIZE).log
 
 # Time a laid-out unit again against the current constraints
 # PNR_STAGE=grt times the database after global routing, with its estimated wires, when
