@@ -18,6 +18,17 @@ export SYNTH_HIERARCHICAL = 0
 
 export VERILOG_DEFINES = -D GDP_ASAP7
 
+# Leave out the platform's xp cells but its hold buffers
+# Inputs from a block port may change 130 ps after the edge and reach flops behind a gated tree
+# of about 470 ps at WC, so each needs over 300 ps of hold delay there. HB4xp67 gives 67 ps
+# for 0.102 um2 where BUFx2 gives 24 ps for 0.073 um2, and the hold repair takes the buffer
+# with the most delay per area. With BUFx2 alone the packet pipeline took 22,321 hold buffers
+# and did not route globally. The platform sets this list after the design config, so it is
+# overridden whole.
+GDP_DONT_USE := *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* *xp5_ASAP7* *xp75_ASAP7* \
+	AOI31xp67_ASAP7* OAI31xp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* INVxp67_ASAP7* \
+	SDF* ICG*
+
 ifeq ($(GDP_BLOCK),deparser)
 export VERILOG_FILES = $(addprefix $(GDP_ROOT)/,$(shell cat $(GDP_ROOT)/rtl/gdp.f))
 export SDC_FILE = $(GDP_ROOT)/syn/pnr/constraint.sdc
@@ -25,6 +36,8 @@ export SDC_FILE = $(GDP_ROOT)/syn/pnr/constraint.sdc
 # Program table tiles
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+
+override export DONT_USE_CELLS = $(GDP_DONT_USE)
 else ifeq ($(GDP_BLOCK),ma)
 export VERILOG_FILES = $(addprefix $(GDP_ROOT)/,$(shell cat $(GDP_ROOT)/rtl/gdp_ma.f))
 export SDC_FILE = $(GDP_ROOT)/syn/pnr/ma_constraint.sdc
@@ -37,7 +50,7 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
 
 # Keep flops off DFFHQx4 as the stage's synthesis does, so the layout starts from the same
 # netlist and area
-override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* DFFHQx4_ASAP7_75t_R
+override export DONT_USE_CELLS = $(GDP_DONT_USE) DFFHQx4_ASAP7_75t_R
 else
 $(error no layout configuration for block $(GDP_BLOCK))
 endif

@@ -1,3 +1,5 @@
+# Packet pipeline layout settings
+
 # Spread the cells for pin access on M2
 # Going from 45 % and a density of 0.55 to these values cut the violations after the first
 # detailed routing pass by 7 % only. A run at 22 % and 0.40 left more global routing overflow at
@@ -9,4 +11,3 @@ export PLACE_DENSITY = 0.45
 # Place the pins one track apart, because the 7,549 ports of the stage taps do not fit the die
 # edge at the default two
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-
