@@ -25,9 +25,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.55
 
-# Keep flops off DFFHQx4
-# Yosys maps every flop to the only flop with a true Q output, which is the x4 drive. The x1
-# flop with QN and an inverter, often absorbed by the logic, is 12 % smaller on the output
-# buffer, and the placer still sizes up the few flops that drive far. The platform sets this
-# list after the design config, so it is overridden whole.
-override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* DFFHQx4_ASAP7_75t_R
+# Map to the platform's xp cells, and keep flops off DFFHQx4
+# The platform leaves out every xp cell, which its first release found hard to reach on M1.
+# The parser's lanes, key selects and TCAM compares are wide two-way selects, and the xp cells
+# take them at about three quarters of the area of the x1 cells, so the parser uses them in
+# synthesis and layout alike. Yosys maps every flop to the only flop with a true Q output,
+# which is the x4 drive. The x1 flop with QN and an inverter, often absorbed by the logic, is
+# 12 % smaller on the output buffer, and the placer still sizes up the few flops that drive
+# far. The platform sets this list after the design config, so it is overridden whole.
+override export DONT_USE_CELLS = *x1p*_ASAP7* SDF* ICG* DFFHQx4_ASAP7_75t_R
