@@ -326,7 +326,7 @@ UNIT_SIZE ?= $(word 3,$(subst :, ,$(PNR_RUN)))
 PNR_SELECTED = $(strip $(if $(UNIT),$(PNR_RUN),$(foreach block,$(BLOCKS),$(filter $(block):%,$(ALL_PNR_RUNS)))))
 PNR_BUILD ?= build-pnr
 PNR_CORES ?= 4
-PNR_WORK = $(CURDIR)/$(PNR_BUILD)/$(UNIT)
+PNR_WORK = $(abspath $(PNR_BUILD)/$(UNIT))
 PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(UNIT)/$(UNIT_SIZE)
 PNR_FLOW = TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) GDP_BLOCK=$(PNR_BLOCK) \

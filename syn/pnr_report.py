@@ -23,9 +23,20 @@ DRC_LINE = re.compile(r"^(violation type:|\s+srcs:|\s+bbox = |\s+layer |\s+conge
 # Every check at every corner
 CHECKS = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
 
-# Named paths of each unit as (label, start pattern, end pattern), where a pattern matches the
-# start of a register or tile pin name and an empty start pattern takes every start point
+# Named paths of each unit as (label, start patterns, end patterns), where a pattern matches the
+# start of a register or tile pin name, or of an input port name at the start, and an empty
+# start takes every start point. Several patterns are separated by spaces.
 NAMED_PATHS = {
+    "gdp_prs_tcam": [
+        # Synthesis names the match registers after the prefix OR's first level
+        ("lookup compare", "i_key", "g_port*upto"),
+    ],
+    "gdp_prs_stage": [
+        # Synthesis names the state registers after the X state output and the joined Y state,
+        # and bits 379 to 364 of parse_t are the position and the parse state
+        ("resolve into position and state", "i_hit i_action",
+         "o_state_x?36[4-9]] o_state_x?37[0-9]] state_y?36[4-9]] state_y?37[0-9]]"),
+    ],
     "gdp_ma_key": [
         ("key container selects", "", "match_key_r"),
     ],

@@ -51,6 +51,13 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
 # Keep flops off DFFHQx4 as the stage's synthesis does, so the layout starts from the same
 # netlist and area
 override export DONT_USE_CELLS = $(GDP_DONT_USE) DFFHQx4_ASAP7_75t_R
+else ifeq ($(GDP_BLOCK),parser)
+export VERILOG_FILES = $(addprefix $(GDP_ROOT)/,$(shell cat $(GDP_ROOT)/rtl/gdp_parser.f))
+export SDC_FILE = $(GDP_ROOT)/syn/pnr/parser_constraint.sdc
+
+# Map to the xp cells and keep flops off DFFHQx4 as the parser's synthesis does, so the
+# layout starts from the same netlist and area
+override export DONT_USE_CELLS = *x1p*_ASAP7* SDF* ICG* DFFHQx4_ASAP7_75t_R
 else
 $(error no layout configuration for block $(GDP_BLOCK))
 endif

@@ -85,24 +85,30 @@ regexp {There (?:is|are) (\d+) unconstrained endpoint} $unconstrained_text -> un
 puts $report "unconstrained $unconstrained"
 puts -nonewline $unconstrained_text
 
-# Collect the register and tile pins whose full name starts with a pattern
-proc pattern_pins {pins pattern} {
+# Collect the register and tile pins whose full name starts with one of the patterns
+proc pattern_pins {pins patterns} {
   set found {}
   foreach pin $pins {
-    if {[string match "${pattern}*" [get_full_name $pin]]} {
-      lappend found $pin
+    set name [get_full_name $pin]
+    foreach pattern $patterns {
+      if {[string match "${pattern}*" $name]} {
+        lappend found $pin
+        break
+      }
     }
   }
   return $found
 }
 
-# Time each named path, given as "label|from pattern|to pattern" entries separated by
-# semicolons, where an empty from pattern takes every start point. A path that finds no pin
+# Time each named path, given as "label|from patterns|to patterns" entries separated by
+# semicolons, where an empty from pattern takes every start point. A from pattern can also
+# name input ports, for a path that starts in a neighbouring unit. A path that finds no pin
 # or no timed path is left out, and the report script fails on it.
 if {[info exists ::env(GDP_NAMED)] && $::env(GDP_NAMED) ne ""} {
   set tiles [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile*"]
   set start_pins [concat [all_registers -clock_pins] \
-    [get_pins -quiet -of_objects $tiles -filter "direction == input && is_clock"]]
+    [get_pins -quiet -of_objects $tiles -filter "direction == input && is_clock"] \
+    [all_inputs]]
   set end_pins [concat [all_registers -data_pins] \
     [get_pins -quiet -of_objects $tiles -filter "direction == input && !is_clock"]]
   foreach entry [split $::env(GDP_NAMED) ";"] {
