@@ -170,12 +170,16 @@ Layout
 
 The block is 285,201 cells after ``make synth``, too many to lay out at once,
 so ``make pnr`` takes one unit at a time through the stock OpenROAD flow on
-asap7. You name the unit, and a reduced size where it has one:
+asap7. Plain ``make pnr`` lays out every unit of the three blocks in turn, each
+at the size listed in the Makefile (``deparser_PNR_RUNS`` and the same lists of
+the parser and the stage), prints a summary and fails if any run fails.
+``BLOCK=<block>`` takes one block's units, and ``UNIT=<unit>`` one unit:
 
 .. code-block:: sh
 
+   make pnr BLOCK=deparser
    make pnr UNIT=gdp_payload_merger
-   make pnr UNIT=gdp_hdr_xbar UNIT_SIZE=lanes4
+   make pnr UNIT=gdp_hdr_xbar UNIT_SIZE=lanes8
 
 Every unit runs from ``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc`` at
 3.125 ns, judged for setup and hold at both WC and BC, and its own
@@ -185,6 +189,9 @@ run together as ``gdp_pnr_tables``, with the 16 ``fakeregfile_32x46`` tiles as
 macros. When the flow ends, ``syn/pnr_report.py`` fails the target on a missing report or
 section, an unrouted net, a router DRC violation or a negative setup or hold
 slack at WC or BC, and it reports the enables of the clock gates on their own.
+A full ``make pnr`` takes many hours, and the packet pipeline's detailed
+routing alone needs about 20 GB, so on a 24 GB machine run the large units
+alone.
 
 Area by unit
 ~~~~~~~~~~~~
@@ -254,7 +261,19 @@ neighbours assume, and a unit whose tree comes out earlier meets it with hold
 buffers on its outputs. ``make pnr`` reports the trees that each layout got.
 Because one SDC serves both corners, the hold check at WC also takes the
 launch at BC, which is pessimistic. The flow repairs it with hold buffers, and
-``syn/pnr/cts_repair.tcl`` raises the flow's cap on them after CTS.
+``syn/pnr/cts_repair.tcl`` raises the flow's cap on them after CTS. The
+procedures that turn these figures into port delays are shared by the three
+blocks' SDCs in ``syn/pnr/budgets.tcl``.
+
+The layouts may use the platform's hold buffers ``HB1xp67`` to ``HB4xp67``,
+which the platform leaves out with every other xp cell. The block's PHV port
+may change 130 ps after the edge, and the packet pipeline's gated tree reaches
+its flops at up to 471 ps at WC, so each PHV input bit needs over 300 ps of
+hold delay there. ``HB4xp67`` gives 67 ps at WC for 0.102 um2 where ``BUFx2``
+gives 24 ps for 0.073 um2, and the repair takes the buffer with the most delay
+per area. With ``BUFx2`` alone the packet pipeline took 22,321 hold buffers
+and failed global routing with 35,359 overflow at the die edge. With the hold
+buffers it takes 6,726 and routes globally without overflow.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -292,12 +311,13 @@ Results
 ~~~~~~~
 
 Each row is one run of ``make pnr`` with the unit and size given, on the
-current RTL, ``syn/pnr/config.mk``, unit settings and SDC. Cells are counted
-after layout without fill and tap cells, and the area is the placed design
-area. The block's area figure stays the one from ``make synth``. The target of
-every row is the release check: every net routed, no DRC violation, and no
-negative setup or hold slack at WC or BC. No run left a DRC violation or an
-unrouted net.
+current RTL, unit settings and SDC. These five runs used the configuration
+before the hold buffers above were allowed, and have not been run again since.
+Cells are counted after layout without fill and tap cells, and the area is the
+placed design area. The block's area figure stays the one from ``make synth``.
+The target of every row is the release check: every net routed, no DRC
+violation, and no negative setup or hold slack at WC or BC. No run left a DRC
+violation or an unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -362,78 +382,58 @@ and between 203 and 246 ps for the latest at WC, inside the SDC's latest
 figures and earlier than its earliest ones. Each unit therefore holds its
 outputs with hold buffers, and the WC hold check adds more (see Constraints).
 The framer took 2,078 hold buffers, the merger 3,486, the decoder 2,409, the
-tables 1,764 and the updater 616, so the routed units have 1.1 to 2.2 times
-their cells after synthesis.
+tables 1,764 and the updater 616 of ``BUFx2``, so the routed units have 1.1 to
+2.2 times their cells after synthesis.
 
-The first run of the updater ended 10.7 ps short of hold at BC on its patch
-outputs, which had 10 ps of slack after the repair and lost 20 ps to the
-routed wires. ``syn/pnr/gdp_field_updater.mk`` repairs its hold to 30 ps,
-and the second run met.
-
-Two units have no routed layout against the current SDC. The packet
-pipeline misses after two runs of ``make pnr UNIT=gdp_pkt_pipe``, both of
-which ended in global routing, as Detailed routing below describes. The
-crossbar has timing after global routing only, at ``lanes4`` and 25 %
-utilization, taken with ``make pnr-sta UNIT=gdp_hdr_xbar UNIT_SIZE=lanes4
-PNR_STAGE=grt`` under an earlier ``syn/pnr/constraint.sdc`` without the clock
-uncertainty: 121.0 ps of setup slack at WC and 37.3 ps of hold slack at BC.
-It has not been timed against the current SDC.
-
-The crossbar's layout parameter (``GATHER_LANES``) and the width names were
-proved equal to the RTL before them by Yosys equivalence checks
-(``equiv_make``, ``equiv_simple`` and ``equiv_induct``), which no make target
-runs, with 27,390 of 27,390 and 115,151 of 115,151 cells proven.
+``syn/pnr/gdp_field_updater.mk`` repairs the updater's hold to 30 ps,
+because a repair to 10 ps ended 10.7 ps short at BC on its patch outputs
+after routing.
 
 Detailed routing
 ~~~~~~~~~~~~~~~~
 
-Against the current SDC the packet pipeline does not route globally. About
-2,000 of its inputs come from the block's PHV port, which may change 130 ps
-after the edge, and go into ``phv_r[1]`` with no logic in between, while the
-SDC gives the unit's tree 480 ps at WC. Its tap outputs carry the same hold
-requirement towards the units that capture them. Clock tree synthesis
-therefore adds a chain of hold buffers to each of these paths, and the
-buffers gather near the ports at the die edge.
+The packet pipeline and the crossbar have no routed layout. Both route
+globally without overflow on the current configuration, and ``make pnr-sta
+PNR_STAGE=grt`` times their databases after global routing with estimated
+wires:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 13 13 16 36
+   :widths: 24 12 12 13 13 13 13
 
-   * - Run of ``make pnr UNIT=gdp_pkt_pipe``
-     - Hold buffers
+   * - Unit, size
      - Cells after CTS
-     - Setup WC after CTS (ps)
-     - Global routing
-   * - 35 % utilization, density 0.45, die 145.6 um
-     - 22,321
-     - 77,628
-     - 0.3
-     - 35,359 overflow after 30 extra iterations, failed
-   * - 22 % utilization, density 0.40, die 182 um
-     - 32,712
-     - 91,515
-     - -75.8 (``o_head_phv[1123]``, 5,019 endpoints)
-     - 60,903 overflow after 30 extra iterations, failed
+     - Hold buffers
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+   * - ``gdp_pkt_pipe``
+     - 53,147
+     - 6,726
+     - 19.2
+     - 0.0
+     - 50.0
+     - 0.0
+   * - ``gdp_hdr_xbar``, ``lanes4``
+     - 36,016
+     - 2,757
+     - 42.6
+     - 10.9
+     - 235.1
+     - 11.2
 
-In both runs every congested region lies within 20 um of the die edge, while
-the runs used 49 % and 43 % of the routing resources of the whole die. The larger die spread the buffers no
-further from the edge, took more of them, and put the tap outputs too far from
-their flops for their setup budget. ``syn/pnr/gdp_pkt_pipe.mk`` keeps the
-settings of the first run. Hold buffers that sit away from the ports, or a
-hold requirement at the block's PHV port that is closer to its clock tree,
-would be the next things to try, and no run has tried either.
+The packet pipeline's clock tree reaches its flops between 397.5 and 471.2 ps
+at WC and between 239.7 and 281.5 ps at BC, and the crossbar's between 326.4
+and 415.1 ps and between 200.8 and 272.1 ps. The packet pipeline's detailed
+routing left 22,253 violations after its first pass on six threads and
+reached 17,463 at 30 % of the second, at 20 GB, when the run ran out of memory
+beside another layout. It has not been run again. The crossbar's detailed
+routing has not been run on this configuration. On an earlier configuration
+its first pass took 68 minutes and 15.3 GB and left 54,014 violations, 33,759
+of them on M2.
 
-Under the earlier SDC, which gave no block port a real hold check, the
-packet pipeline routed globally without overflow at 35 % and 0.45 and then
-left thousands of violations after the first pass of detailed routing. It
-left 21,776 at 45 % utilization and a placement density of 0.55, and 20,267 at
-35 % and 0.45, about 70 % of them on M2 and most of those end-of-line
-keep-out. Spreading the cells by a third changed the count by 7 %, so
-placement density was not the cause. The run at 35 % and 0.45 converged after
-nine passes (20,267, 4,193, 3,994, 150, 17, 4, 4, 1, 1 and none) in 3.5 hours
-at up to 18.7 GB.
-
-The other units converge the same way. In their runs above, their
+The other units converged within a few passes. In their runs above, their
 violations after each pass were:
 
 .. list-table::
@@ -459,67 +459,8 @@ violations after each pass were:
      - 20,046, 6,583, 6,422, 457, 42, 24, 23, 23, none
      - 73 min, 13.6 GB
 
-``make pnr-drc-bins`` binned the violations of the second pass of the packet
-pipeline's run under the earlier SDC by the cell master under each one and by
-its distance from the die edge and the nearest port:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Cell master under the violation
-     - Violations
-     - Cells of that master
-     - Violations a cell
-   * - ``AO221x1``
-     - 1,533
-     - 1,529
-     - 1.00
-   * - ``AO32x1``
-     - 262
-     - 555
-     - 0.47
-   * - ``OA211x2``
-     - 355
-     - 1,763
-     - 0.20
-   * - ``AND3x1``
-     - 313
-     - 2,896
-     - 0.11
-   * - ``AO21x1``
-     - 341
-     - 4,194
-     - 0.08
-   * - ``DFFHQx4``
-     - 184
-     - 12,684
-     - 0.01
-   * - No cell (over a gap or a tap)
-     - 467
-     -
-     -
-
-Of the 4,193, 57 % are end-of-line keep-out and 49 % end-of-line keep-out on
-M2. Only 129 lie within 20 um of the die edge and 550 within 5 um of a port,
-so the unit's 7,549 ports are not what slows the router. The violations
-gather on the ``AO221x1`` cells, whose pins the router reaches only after
-several passes in a dense row, and to a lesser degree on ``AO32x1``. Keeping
-synthesis off both would likely shorten the routing, but no run has tried it.
-
-The crossbar has no routed layout. In ``make pnr UNIT=gdp_hdr_xbar`` at
-``lanes8`` and 40 % utilization, global routing was still removing overflow
-after an hour and was stopped, so the crossbar runs at ``lanes4`` and 25 %. There global routing ends without
-overflow, and the first detailed routing pass took 68 minutes and 15.3 GB and
-left 54,014 violations, 33,759 of them on M2 (20,604 end-of-line keep-out and
-6,005 shorts). That run was stopped after the first pass, and its report was
-not kept. A later run at ``lanes4`` was placed, with the cells at 30 to 38 %
-of each 12 um square of the die and about 3,000 pins in each, and
-``AO32x1`` makes up 8,515 of its about 30,000 cells. It was stopped in global
-routing, and a run at ``lanes1`` in synthesis, to leave the memory to the
-packet pipeline's detailed routing. No violation report of the crossbar has
-been binned, so whether it converges as the packet pipeline did under the
-earlier SDC, and why it does not route, is still open.
+``make pnr-drc-bins`` bins a unit's router violations by layer, type, cell
+master and distance from the die edge and the ports.
 
 Timing again
 ~~~~~~~~~~~~

@@ -5,7 +5,7 @@ Every deparser test in ``make test`` and every deparser proof in ``make
 formal`` passes, and none is listed here as a known failure. The one expected
 failure of the joined tests is listed in the parser's known issues. The items below are targets
 not yet met or measured, checks that are not complete, and weaknesses found by
-reading or by the gate-level checks. The first two are release checks.
+reading or by the gate-level checks. The first three are release checks.
 
 .. list-table::
    :header-rows: 1
@@ -15,29 +15,33 @@ reading or by the gate-level checks. The first two are release checks.
      - Figure
      - Reason
    * - No routed layout of the crossbar
-     - 54,014 violations after the first detailed routing pass at ``lanes4``
-       (``make pnr UNIT=gdp_hdr_xbar UNIT_SIZE=lanes4``)
-     - No run has gone past that pass, and no violation report has been
-       binned, so the cause is not known. A run at ``lanes4`` takes about
-       15 GB and over an hour for its first pass, and the machine's layout
-       time went to the other six units first. Layout in the design gives the
-       attempts
-   * - Packet pipeline misses its layout after two runs
-     - Global routing ends with 35,359 overflow at 35 % utilization, and
-       with 60,903 at 22 %, which also missed setup at WC by 75.8 ps after
-       CTS (``make pnr UNIT=gdp_pkt_pipe``)
-     - The PHV inputs and tap outputs take 22,321 to 32,712 hold buffers,
-       because the block's PHV port may change 130 ps after the edge while
-       the unit's tree is 480 ps at WC, and every congested region lies
-       within 20 um of the die edge. Detailed routing under Layout in the
-       design gives both runs
+     - Global routing without overflow at ``lanes4``, 42.6 ps of setup slack
+       at WC and 10.9 ps of hold slack at WC after it (``make pnr-sta
+       UNIT=gdp_hdr_xbar PNR_STAGE=grt``); detailed routing not run
+     - A detailed routing of the crossbar takes about 15 GB, and the
+       machine's memory went to the packet pipeline and the smaller units.
+       ``make pnr`` runs it, and its result is not known
+   * - No routed layout of the packet pipeline
+     - Global routing without overflow, 19.2 ps of setup slack at WC and no
+       negative hold after it (``make pnr-sta UNIT=gdp_pkt_pipe
+       PNR_STAGE=grt``); 22,253 violations after the first detailed routing
+       pass, and the second pass ended at 17,463 when the run ran out of
+       memory beside another layout (``make pnr UNIT=gdp_pkt_pipe``)
+     - The run needs about 20 GB alone for detailed routing, over two hours
+       on six threads, and was not run again. Detailed routing under Layout
+       in the design gives the run
+   * - Five deparser units not laid out again
+     - Framer, merger, decoder, tables and updater met under the earlier
+       configuration (``make pnr UNIT=<unit>``)
+     - The layout configuration now allows the platform's hold buffers, and
+       these units have not run under it
    * - Hold buffers from the WC hold check
-     - 616 to 3,486 hold buffers a unit, and 1.1 to 2.2 times the cells after
-       synthesis (``make pnr UNIT=<unit>``)
-     - One SDC serves both corners, so the hold check at WC takes the
-       earliest launches of BC and the block ports' 130 ps, which is
-       pessimistic there. Figures for each corner need an SDC for each, which
-       the stock flow does not read. The block's area figure comes from
+     - 6,726 hold buffers in the packet pipeline, most on its PHV input
+       (``make pnr UNIT=gdp_pkt_pipe``)
+     - One SDC serves both corners, and the block's ports may change 130 ps
+       after the edge at either corner, while the unit's gated tree reaches
+       its flops at up to 471 ps at WC. Each PHV input bit therefore needs
+       over 300 ps of hold delay at WC. The block's area figure comes from
        ``make synth`` and has none of these buffers
    * - CI over its 30-minute aim on some runs
      - 1,911 s on 8 cores with no other job, and 4,241 s on 2 cores pinned

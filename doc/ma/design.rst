@@ -241,15 +241,15 @@ way:
    * - ``gdp_ma_action``, 10 tiles
      - 41,018
      - 82.3
-     - not run
+     - no result yet
    * - ``gdp_ma_ingress``
      - 29,004
      - 295.6
-     - not run
-   * - ``gdp_ma_key``
+     - no result yet
+   * - ``gdp_ma_key``, hold repaired to 30 ps
      - 15,370
      - 422.8
-     - not run
+     - met
    * - ``gdp_ma_out``
      - 9,855
      - 392.3
@@ -257,14 +257,18 @@ way:
    * - ``gdp_ma_apb_regs``
      - 12,169
      - 153.3
-     - not run
+     - met
 
 The routed units gave the results below, with no DRC violation and no
 unrouted net. The stateful ALUs and the match unit were laid out by ``make pnr
-BLOCK=ma UNIT=<unit>`` on the current RTL, unit settings and SDC. The output
-buffer was laid out under the SDC before its PHV input and valid output took
-their current launches, and ``make pnr-sta BLOCK=ma UNIT=gdp_ma_out`` timed it
-again against the current one.
+BLOCK=ma UNIT=<unit>`` on the current RTL, unit settings and SDC, before the
+layouts were allowed the platform's hold buffers (see Constraints in
+Gerlach-DPRS design). The output buffer was laid out under the SDC before its
+PHV input and valid output took their current launches, and ``make pnr-sta
+BLOCK=ma UNIT=gdp_ma_out`` timed it again against the current one. The key
+unit and the register file ran on the current configuration, with the hold
+buffers. ``syn/pnr/gdp_ma_key.mk`` repairs the key unit's hold to 30 ps,
+because a repair to 10 ps ended 4.0 ps short at BC after routing.
 
 .. list-table::
    :header-rows: 1
@@ -294,6 +298,22 @@ again against the current one.
      - 78.7
      - 23.8
      - 31 min, 7.0 GB
+   * - ``gdp_ma_key``
+     - 16,468
+     - 1,967
+     - 16.3
+     - 37.9
+     - 283.4
+     - 5.2
+     - 77 min, 5.4 GB
+   * - ``gdp_ma_apb_regs``
+     - 13,496
+     - 1,619
+     - 54.4
+     - 49.0
+     - 275.5
+     - 4.7
+     - 50 min, 4.4 GB
    * - ``gdp_ma_match``, first run
      - 13,105
      - 4,837

@@ -36,12 +36,17 @@ are not complete, and weaknesses found by reading or by a test.
        setup repair margin of 20 ps left it 7.8 ps short. Registering the
        readback entry, or giving the register file less of the cycle, is not
        done
-   * - Four of the seven units not laid out
-     - The action, ingress, key and register file units have not run
-       (``make pnr BLOCK=ma``)
-     - The other units wait for the machine, whose layouts ran the
-       deparser's units first. ``gdp_ma_action`` is 41,018 cells alone, over
-       the 40,000 that one layout takes here, and has no reduced size
+   * - Ingress and action units have no routed result
+     - Both were in detailed routing when the last measurement was taken
+       (``make pnr UNIT=gdp_ma_ingress``, ``make pnr UNIT=gdp_ma_action``)
+     - Their runs waited for the machine. ``gdp_ma_action`` is 41,018 cells
+       alone, over the 40,000 that one layout takes here, and runs at full
+       size because it has no reduced size
+   * - Output buffer, stateful ALUs and match unit not laid out again
+     - Met, met and 3.1 ps short under the earlier configuration
+       (``make pnr UNIT=<unit>``)
+     - The layout configuration now allows the platform's hold buffers, and
+       these units have not run under it
    * - Clock tree delays of the layout SDC are estimates
      - 300 ps assumed for ``gdp_ma_salu``, 353 ps at WC after its CTS
        (``make pnr BLOCK=ma UNIT=gdp_ma_salu``)

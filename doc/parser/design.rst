@@ -319,14 +319,63 @@ throughput target as described under Hand-off.
 Layout
 ------
 
-The parser has not been laid out, and ``make pnr`` has no configuration for
-its units, so no routed timing, hold or DRC figure exists for it. Before
-placement, ``make synth BLOCK=parser`` times every unit with over 0.9 ns of
-setup slack, with ideal clocks and no wire load.
+``make pnr BLOCK=parser`` lays out the parser's units one at a time through
+the stock flow, as the deparser's layouts do, from ``syn/pnr/config.mk`` and
+``syn/pnr/parser_constraint.sdc`` at 3.125 ns, judged for setup and hold at WC
+and BC. The SDC gives every port of a unit its own minimum and maximum delay
+from what drives or loads it in the parser, with the shared budget procedures
+of ``syn/pnr/budgets.tcl``. Its clock tree figures are those of the deparser
+or stage unit with the nearest count of gated flops. The five stages are one
+module, so ``gdp_prs_stage`` is laid out once.
 
-``make synth BLOCK=parser`` gives the area of each unit against its row in the
-plan. The plan's rows and a margin of 3,100 um2 add up to the block's target
-of 45,000 um2, which the block misses at 58,856 um2.
+The parser maps to the platform's xp cells in synthesis and layout alike,
+because its lanes, key selects and compares are wide two-way selects that the
+xp cells take at about three quarters of the area. The platform leaves them
+out by default for pin access, and the routed units below have no DRC
+violation with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 8 9 9 9 9 25
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Result
+   * - ``gdp_prs_out``
+     - 14,275
+     - 2,128
+     - 8.3
+     - 23.2
+     - 88.0
+     - 12.6
+     - met
+   * - ``gdp_prs_apb_regs``
+     - 2,968
+     - 333
+     - 62.4
+     - 55.8
+     - 296.0
+     - 1.8
+     - met
+
+Each row is one run of ``make pnr UNIT=<unit>``. Cells are counted after
+layout without fill and tap cells. The ingress (17,344 cells after
+synthesis), the stage (25,011) and the checksum (25,926) have not been laid
+out, and ``make pnr-sta UNIT=<unit> PNR_STAGE=floorplan`` times their
+floorplans with 173.4, 180.2 and 122.5 ps of setup slack at WC. The TCAM
+(113,846 cells) and the extraction (189,476) are over the 40,000 cells that
+one layout takes, have no reduced size yet and have not been laid out. The
+extraction's floorplan misses setup at WC by 269.8 ps. These floorplan figures
+were taken before the parser moved to the xp cells.
+
+``make synth BLOCK=parser`` gives the area of each unit against its row in
+the plan. The plan's rows and a margin of 3,100 um2 add up to the block's
+target of 45,000 um2, which the block misses at 46,478 um2.
 
 .. list-table::
    :header-rows: 1
@@ -336,34 +385,33 @@ of 45,000 um2, which the block misses at 58,856 um2.
      - Area (um2)
      - Plan row (um2)
    * - ``gdp_prs_extract``, five lanes, its window and the PHV register
-     - 20,704
+     - 14,418
      - 10,500
    * - ``gdp_prs_stage``, five, with two window copies each
-     - 16,198
+     - 14,040
      - 14,500
    * - ``gdp_prs_tcam``, 64 entries and five lookup ports
-     - 14,046
+     - 11,118
      - 10,500
-   * - ``gdp_prs_csum``
-     - 3,243
-     - 2,000
    * - ``gdp_prs_ingress``, two window buffers
-     - 2,781
+     - 2,648
+     - 2,000
+   * - ``gdp_prs_csum``
+     - 2,538
      - 2,000
    * - ``gdp_prs_out``
-     - 1,560
+     - 1,461
      - 1,200
    * - ``gdp_prs_apb_regs``
-     - 325
+     - 255
      - 1,200
 
-Extraction has had two area attempts. The first built the lanes as 256-byte
-rotators in four-way levels and measured 28,626 um2 for extraction and
-66,125 um2 for the block. The second, the 64-byte funnel and placement
-described under Extraction, measured 20,704 um2 and 58,215 um2. The block now measures 58,856 um2, of
-which the TCAM's held actions take 624 um2. The five lanes
-still select 64 bytes out of a 256-byte window and place them anywhere in 224
-bytes, so the lane structure, not its coding, sets the rest of the miss.
+Extraction has had two RTL attempts. The 256-byte rotators in four-way levels
+measured 28,626 um2 for extraction, and the 64-byte funnel and placement
+described under Extraction 20,704 um2, both on the x1 cells. The move to the
+xp cells took the block from 58,856 to 46,478 um2. Flops take about
+14,800 um2 of it, and the 13 window copies alone about 7,800 um2. An
+area-oriented ABC script (``ABC_AREA``) gave 48,218 um2 and was not kept.
 
 Gate-level checks
 -----------------

@@ -12,14 +12,25 @@ not complete, and weaknesses found by reading or by a test.
      - Figure
      - Reason
    * - Cell area misses its target
-     - 58,856 um2 against 45,000 um2 after two attempts, with extraction at
-       20,704 um2 against its row of 10,500 um2 (``make synth BLOCK=parser``)
-     - Five lanes each select 64 bytes out of a 256-byte window and place
-       them anywhere in the 224-byte PHV. Area by unit in the parser design
-       gives both attempts
-   * - No layout
-     - No routed timing, hold or DRC figure (``make pnr``)
-     - ``make pnr`` has no configuration for the parser's units yet
+     - 46,478 um2 against 45,000 um2, with extraction at 14,418 um2 against
+       its row of 10,500 um2 and the TCAM at 11,118 um2 against 10,500 um2
+       (``make synth BLOCK=parser``)
+     - Mapping to the platform's xp cells took the block from 58,856 um2 to
+       this figure. Flops take about 14,800 um2 of it. Area by unit in the
+       parser design gives the attempts
+   * - TCAM and extraction not laid out
+     - 113,846 and 189,476 cells after synthesis, no reduced size
+       (``make pnr UNIT=gdp_prs_tcam``, ``make pnr UNIT=gdp_prs_extract``)
+     - Both are over the 40,000 cells that one layout takes here, and neither
+       has a size parameter yet. ``make pnr`` runs them at full size. The
+       extraction's floorplan misses setup at WC by 269.8 ps (``make pnr-sta
+       UNIT=gdp_prs_extract PNR_STAGE=floorplan``, before the xp cells), so
+       its lanes need a second look before any layout
+   * - Three units not laid out
+     - Ingress, stages and checksum have no routed result (``make pnr
+       BLOCK=parser``)
+     - Their runs waited for the machine. Their floorplans time with 173.4,
+       180.2 and 122.5 ps of setup slack at WC
    * - Top-level tests not run on the netlist
      - Not run (``make gls BLOCK=parser GLS_CHECKS=top``)
      - The run needs about 7 GB and an hour. The reset and traffic parts run

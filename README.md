@@ -56,8 +56,8 @@ Features:
 
 Release 1.0 of the deparser reads 0x4744_0100 in its ID register (block code
 0x4744, version 1.0). One release check of `make pnr` is not met for it: the
-crossbar has no routed layout, and the packet pipeline misses in global
-routing after two runs, because of the hold buffers on its ports.
+packet pipeline and the crossbar route globally without overflow but have no
+detailed routing to its end.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -71,7 +71,7 @@ routing after two runs, because of the hold buffers on its ports.
 | Cover points of the test plan | every bin hit | 19 of 19 points, every bin | `make coverage BLOCK=deparser` |
 | Proofs and covers | pass, each with its depth | 15 of 15: 8 proofs unbounded, `merger_data` bounded at depth 7, and 6 covers (depths 8 to 14, and 69 for `apb_write`) | `make formal BLOCK=deparser` |
 | Planted faults | 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants BLOCK=deparser` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | framer, merger, decoder, tables and updater (`ip4sums0`) met at both corners (worst 16.9 ps setup at WC, 7.5 ps hold at BC); packet pipeline misses after two runs (35,359 global routing overflow at the die edge, 22,321 hold buffers); crossbar not routed | `make pnr UNIT=<unit> UNIT_SIZE=<size>` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | framer, merger, decoder, tables and updater (`ip4sums0`) met at both corners under the configuration before the hold buffers (worst 16.9 ps setup at WC, 7.5 ps hold at BC); packet pipeline and crossbar (`lanes4`) met after global routing only (19.2 and 42.6 ps setup at WC), no detailed routing to its end | `make pnr BLOCK=deparser`, `make pnr-sta UNIT=<unit> PNR_STAGE=grt` |
 | Gate-level checks | pass | reset and traffic parts, and the top-level part (smoke and known-answer tests, seed 1), pass on the current netlist | `make gls` |
 
 Timing before placement uses ideal clocks, no wires and no reset paths. Area
@@ -117,7 +117,7 @@ Features:
 | Single-beat burst | one every two cycles | six in consecutive cycles while the buffers fill, then one every two cycles | `make test` (`parser/top/burst`) |
 | Parser tests | pass | 54 runs (45 top-level, 9 unit) | `make test BLOCK=parser` |
 | Joined tests, parser, stage and deparser | pass | 17 runs pass (5 of them with the testbench's stage model), and the 32-beat full-rate run with that model fails only by the input stalls listed | `make test BLOCK=joined` |
-| Cell area | under 45,000 um2 | 58,856 um2, misses after two attempts | `make synth BLOCK=parser` |
+| Cell area | under 45,000 um2 | 46,478 um2 on the xp cells, misses | `make synth BLOCK=parser` |
 | Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,084 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,417 ps register to register | `make synth BLOCK=parser` |
 | Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,601 ps arrival, 1,417 ps slack | `make synth BLOCK=parser` |
 | Lookup resolve cycle, TCAM port register to the stage state | within the cycle | 1,557 ps arrival, 1,458 ps slack | `make synth BLOCK=parser` |
@@ -126,7 +126,7 @@ Features:
 | Cover points of the test plan | every bin hit | 24 of 24 points, every bin | `make coverage BLOCK=parser` |
 | Proofs and covers | pass, each with its depth | 11 of 11: the output buffer and the ingress packet path in order, unchanged and unduplicated (k-induction depth 3), a beat leaving within 5 ready cycles (pdr), a COMMIT in exactly two access cycles and every other access in one (pdr), STATUS.DRAIN set exactly while a packet of the old generation is in the capture or the stages (pdr, with the window data and the TCAM results left free), no input-to-output path but the reset (structural), and four covers (depths 10, 12, 12 and 30) | `make formal BLOCK=parser` |
 | Planted faults | 30, at most 2 waived | 29 killed, 1 waived (M22, proved equivalent by eqy as the parser test plan gives), 6 rows drawn again after area changes removed their lines, M07 and M33 the same fault | `make mutants BLOCK=parser` |
-| Layout | every net routed, no DRC violation, no negative slack at WC and BC | not laid out | `make pnr`, no configuration yet |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | output buffer and register file met (worst 8.3 ps setup at WC, 1.8 ps hold at BC); ingress, stage and checksum not run; TCAM and extraction over 40,000 cells with no reduced size, not run | `make pnr BLOCK=parser` |
 | Gate-level checks | pass | reset from X (595 checks) and traffic from X (52) pass on the current netlist, top-level part not run | `make gls BLOCK=parser` |
 
 Area by unit and the gate-level checks are given under Layout and Gate-level
@@ -182,7 +182,7 @@ Features:
 | Cover points of the test plan | every bin hit | 35 of 35 points, every bin | `make coverage BLOCK=ma` |
 | Proofs and covers | pass, each with its depth | 7 of 7: `salu_slots` (k-induction depth 4), `salu_idle` (bounded, depth 14), `out_buffer` (k-induction depth 3), `ingress` (pdr, PHV data cut to a one-bit tag), and `salu_cover`, `out_cover` and `ingress_cover` (depths 14, 10 and 72) | `make formal BLOCK=ma` |
 | Planted faults | 30, at most 2 waived | 31 rows: 30 killed, 1 waived (M18) | `make mutants BLOCK=ma` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | `gdp_ma_out` and `gdp_ma_salu` met at both corners (worst 11.0 ps setup at WC, 7.7 ps hold at BC), `gdp_ma_out` laid out under the earlier SDC and timed again against the current one, and the stateful ALUs' latest flop 53 ps later than the SDC assumes, as listed; `gdp_ma_match` misses by 3.1 ps of setup at WC after two runs; the other four units not laid out | `make pnr BLOCK=ma UNIT=<unit>`, `make pnr-sta BLOCK=ma UNIT=gdp_ma_out` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | key and register file met on the current configuration (worst 16.3 ps setup at WC, 4.7 ps hold at BC); output buffer and stateful ALUs met under the configuration before the hold buffers; match unit 3.1 ps short of setup at WC after two runs; ingress and action have no result | `make pnr BLOCK=ma` |
 | Gate-level checks | pass | RAM wrappers 8,272 checks, reset from X 4,234 and traffic from X 112, with no unknown control output, on the current netlist; six known-answer tests on the netlist before the shared container map | `make gls BLOCK=ma` |
 
 Area by unit, the layouts and the gate-level checks are under Layout and
@@ -205,10 +205,18 @@ and `BLOCK` picks the block of the other targets too: `make lint` (Verilator
 elaboration with latch, loop and driver checks), `make coverage` (the tests on
 coverage builds, with the 90 % limits and the cover points), `make formal`,
 `make mutants`, `make synth` (synthesis on asap7 with area and timing checks),
-`make pnr` and `make pnr-sta` (layout of one unit, and its timing again) and
+`make pnr` and `make pnr-sta` (unit layouts, and a unit's timing again) and
 `make gls` (gate-level checks of a netlist). `make test COVERAGE=1` runs every
 test once on coverage builds and keeps the data in `build/cov`, and `make
 coverage-report` merges and checks the data that the last run left.
+
+`make pnr` lays out every unit of every block in turn through the stock
+OpenROAD flow, from `syn/pnr/config.mk` and one SDC per block, and fails if
+any unit misses. Each block is over 40,000 cells, so it is laid out unit by
+unit, and two deparser units at reduced sizes (the crossbar at `lanes4`, the
+updater at `ip4sums0`) whose longest paths match the full size. `UNIT=<unit>`
+lays out one unit. Layout in Gerlach-DPRS design gives the method and the
+results, and the parser's and the stage's design notes give theirs.
 
 `make synth` passes when the cell area is under the block's target, no input
 port reaches an output port except through the reset of the handshakes, and
