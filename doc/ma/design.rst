@@ -245,7 +245,7 @@ way:
    * - ``gdp_ma_ingress``
      - 29,004
      - 295.6
-     - no result yet
+     - 108.2 ps short of setup at WC, first run
    * - ``gdp_ma_key``, hold repaired to 30 ps
      - 15,370
      - 422.8

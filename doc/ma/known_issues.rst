@@ -36,12 +36,18 @@ are not complete, and weaknesses found by reading or by a test.
        setup repair margin of 20 ps left it 7.8 ps short. Registering the
        readback entry, or giving the register file less of the cycle, is not
        done
-   * - Ingress and action units have no routed result
-     - Both were in detailed routing when the last measurement was taken
-       (``make pnr UNIT=gdp_ma_ingress``, ``make pnr UNIT=gdp_ma_action``)
-     - Their runs waited for the machine. ``gdp_ma_action`` is 41,018 cells
-       alone, over the 40,000 that one layout takes here, and runs at full
-       size because it has no reduced size
+   * - Ingress unit misses setup at WC
+     - 108.2 ps short at WC, total negative slack 78,220 ps, routed with no
+       DRC violation and 1.0 ps of hold slack at BC (``make pnr
+       UNIT=gdp_ma_ingress``)
+     - First run on the current configuration, 45,026 cells after layout.
+       The failing paths have not been read yet
+   * - Action unit has no routed result
+     - 10,125 violations at 90 % of its first detailed routing pass
+       (``make pnr UNIT=gdp_ma_action``)
+     - The run was still going when the last figures were taken.
+       ``gdp_ma_action`` is 41,018 cells alone and runs at full size because
+       it has no reduced size
    * - Output buffer, stateful ALUs and match unit not laid out again
      - Met, met and 3.1 ps short under the earlier configuration
        (``make pnr UNIT=<unit>``)

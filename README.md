@@ -182,7 +182,7 @@ Features:
 | Cover points of the test plan | every bin hit | 35 of 35 points, every bin | `make coverage BLOCK=ma` |
 | Proofs and covers | pass, each with its depth | 7 of 7: `salu_slots` (k-induction depth 4), `salu_idle` (bounded, depth 14), `out_buffer` (k-induction depth 3), `ingress` (pdr, PHV data cut to a one-bit tag), and `salu_cover`, `out_cover` and `ingress_cover` (depths 14, 10 and 72) | `make formal BLOCK=ma` |
 | Planted faults | 30, at most 2 waived | 31 rows: 30 killed, 1 waived (M18) | `make mutants BLOCK=ma` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | key and register file met on the current configuration (worst 16.3 ps setup at WC, 4.7 ps hold at BC); output buffer and stateful ALUs met under the configuration before the hold buffers; match unit 3.1 ps short of setup at WC after two runs; ingress and action have no result | `make pnr BLOCK=ma` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | key and register file met on the current configuration (worst 16.3 ps setup at WC, 4.7 ps hold at BC); output buffer and stateful ALUs met under the configuration before the hold buffers; match unit 3.1 ps short of setup at WC after two runs; ingress 108.2 ps short of setup at WC (first run); action has no result | `make pnr BLOCK=ma` |
 | Gate-level checks | pass | RAM wrappers 8,272 checks, reset from X 4,234 and traffic from X 112, with no unknown control output, on the current netlist; six known-answer tests on the netlist before the shared container map | `make gls BLOCK=ma` |
 
 Area by unit, the layouts and the gate-level checks are under Layout and
