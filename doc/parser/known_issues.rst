@@ -26,10 +26,11 @@ not complete, and weaknesses found by reading or by a test.
        extraction's floorplan misses setup at WC by 269.8 ps (``make pnr-sta
        UNIT=gdp_prs_extract PNR_STAGE=floorplan``, before the xp cells), so
        its lanes need a second look before any layout
-   * - Three units not laid out
+   * - Three units without a routed result
      - Ingress, stages and checksum have no routed result (``make pnr
        BLOCK=parser``)
-     - Their runs waited for the machine. Their floorplans time with 173.4,
+     - Their runs started late and had not finished when the last figures
+       were taken. Their floorplans time with 173.4,
        180.2 and 122.5 ps of setup slack at WC
    * - Top-level tests not run on the netlist
      - Not run (``make gls BLOCK=parser GLS_CHECKS=top``)

@@ -126,7 +126,7 @@ Features:
 | Cover points of the test plan | every bin hit | 24 of 24 points, every bin | `make coverage BLOCK=parser` |
 | Proofs and covers | pass, each with its depth | 11 of 11: the output buffer and the ingress packet path in order, unchanged and unduplicated (k-induction depth 3), a beat leaving within 5 ready cycles (pdr), a COMMIT in exactly two access cycles and every other access in one (pdr), STATUS.DRAIN set exactly while a packet of the old generation is in the capture or the stages (pdr, with the window data and the TCAM results left free), no input-to-output path but the reset (structural), and four covers (depths 10, 12, 12 and 30) | `make formal BLOCK=parser` |
 | Planted faults | 30, at most 2 waived | 29 killed, 1 waived (M22, proved equivalent by eqy as the parser test plan gives), 6 rows drawn again after area changes removed their lines, M07 and M33 the same fault | `make mutants BLOCK=parser` |
-| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | output buffer and register file met (worst 8.3 ps setup at WC, 1.8 ps hold at BC); ingress, stage and checksum not run; TCAM and extraction over 40,000 cells with no reduced size, not run | `make pnr BLOCK=parser` |
+| Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | output buffer and register file met (worst 8.3 ps setup at WC, 1.8 ps hold at BC); ingress, stage and checksum no result; TCAM and extraction over 40,000 cells with no reduced size, not run | `make pnr BLOCK=parser` |
 | Gate-level checks | pass | reset from X (595 checks) and traffic from X (52) pass on the current netlist, top-level part not run | `make gls BLOCK=parser` |
 
 Area by unit and the gate-level checks are given under Layout and Gate-level
