@@ -309,6 +309,7 @@ $(addprefix formal-,deparser parser ma): formal-%:
 # Layout runs of each block, as unit:size
 # Plain make pnr lays out every unit of every block in turn and fails if any run fails. Name
 # a unit with UNIT=<unit> to lay out that one alone, at its size below unless UNIT_SIZE says.
+# UNIT_SIZE without UNIT is an error, because it would apply to no unit.
 deparser_PNR_RUNS := gdp_out_framer:full gdp_payload_merger:full gdp_valid_decoder:full \
 	gdp_pnr_tables:full gdp_field_updater:ip4sums0 gdp_pkt_pipe:full gdp_hdr_xbar:lanes4
 parser_PNR_RUNS := gdp_prs_out:full gdp_prs_apb_regs:full gdp_prs_csum:full \
@@ -322,8 +323,12 @@ ALL_PNR_RUNS := $(foreach block,deparser parser ma,$(addprefix $(block):,$($(blo
 UNIT ?=
 PNR_RUN = $(strip $(foreach run,$(ALL_PNR_RUNS),$(if $(filter $(UNIT),$(word 2,$(subst :, ,$(run)))),$(run))))
 PNR_BLOCK = $(word 1,$(subst :, ,$(PNR_RUN)))
-UNIT_SIZE ?= $(word 3,$(subst :, ,$(PNR_RUN)))
-PNR_SELECTED = $(strip $(if $(UNIT),$(PNR_RUN),$(foreach block,$(BLOCKS),$(filter $(block):%,$(ALL_PNR_RUNS)))))
+# Take the listed size when UNIT_SIZE is unset or empty
+ifeq ($(strip $(UNIT_SIZE)),)
+override UNIT_SIZE := $(word 3,$(subst :, ,$(PNR_RUN)))
+endif
+PNR_SELECTED = $(strip $(if $(UNIT),$(if $(PNR_RUN),$(PNR_BLOCK):$(UNIT):$(UNIT_SIZE)),\
+	$(foreach block,$(BLOCKS),$(filter $(block):%,$(ALL_PNR_RUNS)))))
 PNR_BUILD ?= build-pnr
 PNR_CORES ?= 4
 PNR_WORK = $(abspath $(PNR_BUILD)/$(UNIT))
@@ -334,8 +339,14 @@ PNR_FLOW = TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
 PNR_NAMED = GDP_NAMED="$$($(PYTHON) syn/pnr_report.py --unit $(UNIT) --named-patterns)"
 PNR_KNOWN = $(if $(PNR_RUN),true,echo "no layout run for unit '$(UNIT)'"; false)
 
+# The size on the pnr-unit command line overrides a UNIT_SIZE given to make, so a run named
+# with UNIT carries UNIT_SIZE itself.
 pnr:
 	@runs="$(PNR_SELECTED)"; failed=""; \
+	if [ -z "$(UNIT)" ] && [ -n "$(UNIT_SIZE)" ]; then \
+	  echo "pnr: UNIT_SIZE=$(UNIT_SIZE) needs UNIT=<unit>"; exit 1; \
+	fi; \
+	if [ -n "$(UNIT)" ] && [ -z "$(PNR_RUN)" ]; then echo "pnr: no layout run for unit '$(UNIT)'"; exit 1; fi; \
 	if [ -z "$$runs" ]; then echo "pnr: no layout run selected"; exit 1; fi; \
 	for run in $$runs; do \
 	  IFS=: read -r block unit size <<< "$$run"; \
