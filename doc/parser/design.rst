@@ -132,9 +132,8 @@ The upper two bits of the position pick a 128-byte region of the window once
 for all four key bytes, with bytes past 255 as zero. Each key byte then picks
 its byte from the region by the low six position bits plus its offset, two
 index bits per level, low bits first, because they settle first. Each level is
-a one-hot four-way AND-OR. The flow maps a tree of two-input muxes to about
-two cells per mux, and the four-way levels took a stage from 4,024 to
-3,246 um2 in a synthesis of the stage alone.
+a one-hot four-way AND-OR, because the flow maps a tree of two-input muxes to
+about two cells per mux.
 
 In the resolve cycle the action's key byte and length mode give the variable
 length, and position, variable length and constant are summed with one
@@ -187,8 +186,7 @@ advance, when the match registers load the new compare. A second commit in
 the same stall leaves the copies alone. ``o_hit`` needs no copy, because it
 depends on the match registers only.
 
-The copies take 5 x 83 flops behind one clock gate and one freeze flop, and
-``make synth BLOCK=parser`` gives the TCAM 624 um2 more with them. On the
+The copies take 5 x 83 flops behind one clock gate and one freeze flop. On the
 resolve path they add one two-input mux after the one-hot action select, and
 its select comes from the freeze flop.
 
@@ -373,45 +371,61 @@ one layout takes, have no reduced size yet and have not been laid out. The
 extraction's floorplan misses setup at WC by 269.8 ps. These floorplan figures
 were taken before the parser moved to the xp cells.
 
-``make synth BLOCK=parser`` gives the area of each unit against its row in
-the plan. The plan's rows and a margin of 3,100 um2 add up to the block's
-target of 45,000 um2, which the block misses at 46,478 um2.
+Synthesis
+---------
+
+``make synth BLOCK=parser`` maps the parser to 460,041 cells and times the
+netlist at WC before placement, with the clock at 3.125 ns and 80 ps of
+uncertainty. The block meets setup with 1,116 ps to spare and has no path from
+an input port to an output port other than the reset gating of the four
+handshakes. The table gives each unit's area against its row in the plan and
+the worst setup slack into its registers. The plan's rows and a margin of
+3,100 um2 add up to the block's target of 45,000 um2, which the block misses
+at 46,478 um2.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 52 16 16 16
 
    * - Unit
      - Area (um2)
      - Plan row (um2)
+     - Setup slack (ps)
    * - ``gdp_prs_extract``, five lanes, its window and the PHV register
      - 14,418
      - 10,500
+     - 1,360
    * - ``gdp_prs_stage``, five, with two window copies each
      - 14,040
      - 14,500
+     - 1,337
    * - ``gdp_prs_tcam``, 64 entries and five lookup ports
      - 11,118
      - 10,500
+     - 1,231
    * - ``gdp_prs_ingress``, two window buffers
      - 2,648
      - 2,000
+     - 1,368
    * - ``gdp_prs_csum``
      - 2,538
      - 2,000
+     - 1,657
    * - ``gdp_prs_out``
      - 1,461
      - 1,200
+     - 1,630
    * - ``gdp_prs_apb_regs``
      - 255
      - 1,200
+     - 1,116
 
-Extraction has had two RTL attempts. The 256-byte rotators in four-way levels
-measured 28,626 um2 for extraction, and the 64-byte funnel and placement
-described under Extraction 20,704 um2, both on the x1 cells. The move to the
-xp cells took the block from 58,856 to 46,478 um2. Flops take about
-14,800 um2 of it, and the 13 window copies alone about 7,800 um2. An
-area-oriented ABC script (``ABC_AREA``) gave 48,218 um2 and was not kept.
+The TCAM's worst path is the lookup compare cycle, from the pipeline advance
+through a stage's key select to the TCAM port register (1,784 ps arrival). The
+stages' worst path is the resolve cycle, from the TCAM port register to the
+stage state (1,674 ps). The register file's worst path starts at
+``i_phv_ready`` against its 40 % input budget. Flops take about 14,800 um2 of
+the block (50,728 flops), and the 13 window copies alone about 7,800 um2.
 
 Gate-level checks
 -----------------
@@ -449,8 +463,9 @@ cell, in the same parts as the deparser's checks:
 
 Icarus 13 cannot compile the reference model, so the traffic part's expected
 values are written into its testbench. The model gives the same values under
-Verilator. The two Icarus parts took about 3 minutes in their last run, on
-the netlist with the TCAM's held actions, which gave the results below.
+Verilator. On the netlist of ``make synth BLOCK=parser`` the two Icarus parts
+take about 3 minutes and 6 GB, most of it to compile the netlist, and give
+the results below.
 
 .. list-table::
    :header-rows: 1
@@ -471,6 +486,5 @@ the netlist with the TCAM's held actions, which gave the results below.
      - ``make gls BLOCK=parser GLS_CHECKS=top``
 
 The packet output holds ``o_m_tlast`` and ``o_m_tuser`` low without a beat, and
-the PHV port holds the error flag and causes low without a PHV. The parser's
-first netlist did not, and its reset part found those four outputs unknown in
-all 64 cycles (339 of 595 checks).
+the PHV port holds the error flag and causes low without a PHV, so these four
+outputs are known after reset without a packet.

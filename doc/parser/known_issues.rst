@@ -15,9 +15,8 @@ not complete, and weaknesses found by reading or by a test.
      - 46,478 um2 against 45,000 um2, with extraction at 14,418 um2 against
        its row of 10,500 um2 and the TCAM at 11,118 um2 against 10,500 um2
        (``make synth BLOCK=parser``)
-     - Mapping to the platform's xp cells took the block from 58,856 um2 to
-       this figure. Flops take about 14,800 um2 of it. Area by unit in the
-       parser design gives the attempts
+     - Flops take about 14,800 um2 of the block. Synthesis in the parser
+       design gives every unit against its row in the plan
    * - TCAM and extraction not laid out
      - 113,846 and 189,476 cells after synthesis, no reduced size
        (``make pnr UNIT=gdp_prs_tcam``, ``make pnr UNIT=gdp_prs_extract``)
@@ -34,8 +33,9 @@ not complete, and weaknesses found by reading or by a test.
        180.2 and 122.5 ps of setup slack at WC
    * - Top-level tests not run on the netlist
      - Not run (``make gls BLOCK=parser GLS_CHECKS=top``)
-     - The run needs about 7 GB and an hour. The reset and traffic parts run
-       on the netlist
+     - Not yet tried on the parser's netlist of 460,041 cells, so its build
+       time and memory in Verilator are not known. The reset and traffic
+       parts pass on the netlist
    * - A 32-beat packet buffer stalls the parser's input at wire pacing
      - 6 cycles for each 9,216-byte frame, 24 in the identity cases
        (``joined/top/full_rate`` with ``+CASES=@identity``, an expected

@@ -118,19 +118,19 @@ Features:
 | Parser tests | pass | 54 runs (45 top-level, 9 unit) | `make test BLOCK=parser` |
 | Joined tests, parser, stage and deparser | pass | 17 runs pass (5 of them with the testbench's stage model), and the 32-beat full-rate run with that model fails only by the input stalls listed | `make test BLOCK=joined` |
 | Cell area | under 45,000 um2 | 46,478 um2 on the xp cells, misses | `make synth BLOCK=parser` |
-| Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,084 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,417 ps register to register | `make synth BLOCK=parser` |
-| Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,601 ps arrival, 1,417 ps slack | `make synth BLOCK=parser` |
-| Lookup resolve cycle, TCAM port register to the stage state | within the cycle | 1,557 ps arrival, 1,458 ps slack | `make synth BLOCK=parser` |
+| Setup slack at 3.125 ns, slow corner, 80 ps uncertainty, before placement | no negative slack | worst 1,116 ps (a counter of the register file, from `i_phv_ready` against its 40 % input budget), 1,231 ps register to register | `make synth BLOCK=parser` |
+| Lookup compare cycle, key select to the TCAM port register | within the cycle | 1,784 ps arrival, 1,231 ps slack | `make synth BLOCK=parser` |
+| Lookup resolve cycle, TCAM port register to the stage state | within the cycle | 1,674 ps arrival, 1,337 ps slack | `make synth BLOCK=parser` |
 | Paths from an input port to an output port | only the reset gating of the four handshakes | none other | `make synth BLOCK=parser` |
 | RTL lines and branches hit | 90 % each | 740 of 740 lines, 259 of 259 branches, 4 constant functions and 1 constant branch excluded | `make coverage BLOCK=parser` |
 | Cover points of the test plan | every bin hit | 24 of 24 points, every bin | `make coverage BLOCK=parser` |
 | Proofs and covers | pass, each with its depth | 11 of 11: the output buffer and the ingress packet path in order, unchanged and unduplicated (k-induction depth 3), a beat leaving within 5 ready cycles (pdr), a COMMIT in exactly two access cycles and every other access in one (pdr), STATUS.DRAIN set exactly while a packet of the old generation is in the capture or the stages (pdr, with the window data and the TCAM results left free), no input-to-output path but the reset (structural), and four covers (depths 10, 12, 12 and 30) | `make formal BLOCK=parser` |
 | Planted faults | 30, at most 2 waived | 29 killed, 1 waived (M22, proved equivalent by eqy as the parser test plan gives), 6 rows drawn again after area changes removed their lines, M07 and M33 the same fault | `make mutants BLOCK=parser` |
 | Layout, unit by unit | every net routed, no DRC violation, no negative slack at WC and BC | output buffer and register file met (worst 8.3 ps setup at WC, 1.8 ps hold at BC); ingress, stage and checksum no result; TCAM and extraction over 40,000 cells with no reduced size, not run | `make pnr BLOCK=parser` |
-| Gate-level checks | pass | reset from X (595 checks) and traffic from X (52) pass on the current netlist, top-level part not run | `make gls BLOCK=parser` |
+| Gate-level checks | pass | reset from X (595 checks) and traffic from X (52) pass, top-level part not run | `make gls BLOCK=parser GLS_CHECKS="reset traffic"` |
 
-Area by unit and the gate-level checks are given under Layout and Gate-level
-checks in Gerlach-DPRS parser design notes.
+Area and timing by unit and the gate-level checks are given under Synthesis
+and Gate-level checks in Gerlach-DPRS parser design notes.
 
 ## Match-action stage
 
