@@ -346,7 +346,7 @@ pnr:
 	if [ -z "$(UNIT)" ] && [ -n "$(UNIT_SIZE)" ]; then \
 	  echo "pnr: UNIT_SIZE=$(UNIT_SIZE) needs UNIT=<unit>"; exit 1; \
 	fi; \
-	if [ -n "$(UNIT)" ] && [ -z "$(PNR_RUN)" ]; then echo "pnr: no layout run for unit '$(UNIT)'"; exit 1; fi; \
+	if [ -n "$(UNIT)" ]; then { $(PNR_KNOWN); } || exit 1; fi; \
 	if [ -z "$$runs" ]; then echo "pnr: no layout run selected"; exit 1; fi; \
 	for run in $$runs; do \
 	  IFS=: read -r block unit size <<< "$$run"; \
