@@ -327,7 +327,7 @@ PNR_BLOCK = $(word 1,$(subst :, ,$(PNR_RUN)))
 ifeq ($(strip $(UNIT_SIZE)),)
 override UNIT_SIZE := $(word 3,$(subst :, ,$(PNR_RUN)))
 endif
-PNR_SELECTED = $(strip $(if $(UNIT),$(if $(PNR_RUN),$(PNR_BLOCK):$(UNIT):$(UNIT_SIZE)),\
+PNR_SELECTED = $(strip $(if $(UNIT),$(PNR_BLOCK):$(UNIT):$(UNIT_SIZE),\
 	$(foreach block,$(BLOCKS),$(filter $(block):%,$(ALL_PNR_RUNS)))))
 PNR_BUILD ?= build-pnr
 PNR_CORES ?= 4
