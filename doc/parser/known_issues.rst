@@ -15,8 +15,8 @@ not complete, and weaknesses found by reading or by a test.
      - 46,478 um2 against 45,000 um2, with extraction at 14,418 um2 against
        its row of 10,500 um2 and the TCAM at 11,118 um2 against 10,500 um2
        (``make synth BLOCK=parser``)
-     - Flops take about 14,800 um2 of the block. Synthesis in the parser
-       design gives every unit against its row in the plan
+     - Synthesis in the parser design notes gives every unit against its
+       row in the plan
    * - TCAM and extraction not laid out
      - 113,846 and 189,476 cells after synthesis, no reduced size
        (``make pnr UNIT=gdp_prs_tcam``, ``make pnr UNIT=gdp_prs_extract``)
